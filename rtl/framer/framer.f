@@ -1,0 +1,1 @@
+rtl/framer/bfec_framer.sv

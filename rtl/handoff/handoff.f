@@ -1,0 +1,1 @@
+rtl/handoff/bfec_handoff.sv

@@ -1,0 +1,1 @@
+rtl/ldpc/bfec_ldpc_dec.sv

@@ -1,0 +1,20 @@
+// Behavioural model of the one-port 256 x 256 macro: no write mask, read data held until the next read.
+module fakeram7_256x256 (
+    input  logic         clk,
+    input  logic         ce_in,
+    input  logic         we_in,
+    input  logic [7:0] addr_in,
+    input  logic [255:0] wd_in,
+    output logic [255:0] rd_out
+);
+
+  logic [255:0] mem_r[256];
+
+  always_ff @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) mem_r[addr_in] <= wd_in;
+      else rd_out <= mem_r[addr_in];
+    end
+  end
+
+endmodule

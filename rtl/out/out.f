@@ -1,0 +1,1 @@
+rtl/out/bfec_rx_out.sv

@@ -1,0 +1,1 @@
+rtl/outer/bfec_outer_dec.sv

@@ -1,0 +1,236 @@
+// Bradawl-FEC top: receive path, transmit path and register port on one clock.
+module bfec_top
+  import bfec_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // LLR input, no ready
+    input logic                  i_llr_valid,
+    input llr_t [LANES-1:0] i_llr,
+
+    // RX AXI4-Stream master
+    output logic                   o_rx_tvalid,
+    input  logic                   i_rx_tready,
+    output logic [     AXIS_W-1:0] o_rx_tdata,
+    output logic [AXIS_KEEP_W-1:0] o_rx_tkeep,
+    output logic                   o_rx_tlast,
+    output logic                   o_rx_tuser,
+
+    // TX AXI4-Stream slave
+    input  logic                   i_tx_tvalid,
+    output logic                   o_tx_tready,
+    input  logic [     AXIS_W-1:0] i_tx_tdata,
+    input  logic [AXIS_KEEP_W-1:0] i_tx_tkeep,
+    input  logic                   i_tx_tlast,
+
+    // TX line output
+    output logic             o_line_valid,
+    input  logic             i_line_ready,
+    output logic [LANES-1:0] o_line_bits,
+
+    // APB4 slave
+    input  logic        i_psel,
+    input  logic        i_penable,
+    input  logic        i_pwrite,
+    input  logic [11:0] i_paddr,
+    input  logic [31:0] i_pwdata,
+    input  logic [ 3:0] i_pstrb,
+    input  logic [ 2:0] i_pprot,
+    output logic        o_pready,
+    output logic [31:0] o_prdata,
+    output logic        o_pslverr,
+
+    output logic o_irq
+);
+
+  // CONFIGURATION
+  rx_cfg_t rx_cfg;
+  logic    rx_rst_n;
+
+  assign rx_cfg = RX_CFG_DEF;
+
+  always_ff @(posedge i_clk) begin
+    rx_rst_n <= i_rst_n && rx_cfg.rx_en;
+  end
+
+  // FRAMER
+  logic fr_valid;
+  word_tag_t fr_tag;
+  logic fr_eos;
+  llr_t [LANES-1:0] fr_llr;
+  logic fr_locked;
+  logic fr_inverted;
+  logic fr_ev_lock;
+  logic fr_ev_loss;
+  logic fr_ev_slip;
+
+  bfec_framer u_framer (
+      .i_clk(i_clk),
+      .i_rst_n(rx_rst_n),
+      .i_cfg(rx_cfg),
+      .i_valid(i_llr_valid),
+      .i_llr(i_llr),
+      .o_valid(fr_valid),
+      .o_tag(fr_tag),
+      .o_eos(fr_eos),
+      .o_llr(fr_llr),
+      .o_locked(fr_locked),
+      .o_inverted(fr_inverted),
+      .o_ev_lock(fr_ev_lock),
+      .o_ev_loss(fr_ev_loss),
+      .o_ev_slip(fr_ev_slip)
+  );
+
+  // INNER DECODER
+  logic ld_valid;
+  word_tag_t ld_tag;
+  logic ld_eos;
+  ldpc_cw_t [CW_PER_CYCLE-1:0] ld_cw;
+
+  bfec_ldpc_dec u_ldpc_dec (
+      .i_clk(i_clk),
+      .i_rst_n(rx_rst_n),
+      .i_valid(fr_valid),
+      .i_tag(fr_tag),
+      .i_eos(fr_eos),
+      .i_llr(fr_llr),
+      .o_valid(ld_valid),
+      .o_tag(ld_tag),
+      .o_eos(ld_eos),
+      .o_cw(ld_cw)
+  );
+
+  // HANDOFF
+  logic ho_blk_start;
+  blk_info_t ho_blk_info;
+  logic ho_blk_done;
+  logic ho_eos;
+  logic ho_tile_valid;
+  tile_wr_t ho_tile;
+  logic [ROWS_PER_CYCLE-1:0] ho_rsyn_valid;
+  row_syn_t [ROWS_PER_CYCLE-1:0] ho_rsyn;
+  logic ho_csyn_valid;
+  col_syn_t ho_csyn;
+  logic [$clog2(CW_PER_CYCLE*INNER_K+1)-1:0] ho_ev_inner_corr;
+
+  bfec_handoff u_handoff (
+      .i_clk(i_clk),
+      .i_rst_n(rx_rst_n),
+      .i_cfg(rx_cfg),
+      .i_valid(ld_valid),
+      .i_tag(ld_tag),
+      .i_eos(ld_eos),
+      .i_cw(ld_cw),
+      .o_blk_start(ho_blk_start),
+      .o_blk_info(ho_blk_info),
+      .o_blk_done(ho_blk_done),
+      .o_eos(ho_eos),
+      .o_tile_valid(ho_tile_valid),
+      .o_tile(ho_tile),
+      .o_rsyn_valid(ho_rsyn_valid),
+      .o_rsyn(ho_rsyn),
+      .o_csyn_valid(ho_csyn_valid),
+      .o_csyn(ho_csyn),
+      .o_ev_inner_corr(ho_ev_inner_corr)
+  );
+
+  // STAIRCASE WINDOW AND COMPONENT DECODERS
+  logic sw_drain_valid;
+  drain_t sw_drain;
+  logic [$clog2(DECODERS*SC_T+1)-1:0] sw_ev_flips;
+  logic [$clog2(DECODERS+1)-1:0] sw_ev_veto;
+  logic [$clog2(DECODERS+1)-1:0] sw_ev_stale;
+  logic [$clog2(DECODERS+1)-1:0] sw_ev_refused;
+  logic sw_ev_unreplayed;
+
+  bfec_sc_window u_sc_window (
+      .i_clk(i_clk),
+      .i_rst_n(rx_rst_n),
+      .i_blk_start(ho_blk_start),
+      .i_blk_info(ho_blk_info),
+      .i_blk_done(ho_blk_done),
+      .i_eos(ho_eos),
+      .i_tile_valid(ho_tile_valid),
+      .i_tile(ho_tile),
+      .i_rsyn_valid(ho_rsyn_valid),
+      .i_rsyn(ho_rsyn),
+      .i_csyn_valid(ho_csyn_valid),
+      .i_csyn(ho_csyn),
+      .o_drain_valid(sw_drain_valid),
+      .o_drain(sw_drain),
+      .o_ev_flips(sw_ev_flips),
+      .o_ev_veto(sw_ev_veto),
+      .o_ev_stale(sw_ev_stale),
+      .o_ev_refused(sw_ev_refused),
+      .o_ev_unreplayed(sw_ev_unreplayed)
+  );
+
+  // OUTER DECODER
+  logic od_res_valid;
+  outer_res_t od_res;
+
+  bfec_outer_dec u_outer_dec (
+      .i_clk(i_clk),
+      .i_rst_n(rx_rst_n),
+      .i_valid(sw_drain_valid),
+      .i_drain(sw_drain),
+      .o_res_valid(od_res_valid),
+      .o_res(od_res)
+  );
+
+  // OUTPUT STAGE
+  logic [$clog2(OUTER_CW*OUTER_T+1)-1:0] ro_ev_outer_corr;
+  logic ro_ev_frame_out;
+  logic ro_ev_frame_uncorr;
+  logic ro_ev_frame_drop;
+  logic ro_ev_chk_fail;
+  logic ro_ev_mfc_jump;
+  logic [MFC_W-1:0] ro_hdr_mfc;
+  logic [STATUS_W-1:0] ro_hdr_status;
+
+  bfec_rx_out u_rx_out (
+      .i_clk(i_clk),
+      .i_rst_n(rx_rst_n),
+      .i_drain_valid(sw_drain_valid),
+      .i_drain(sw_drain),
+      .i_res_valid(od_res_valid),
+      .i_res(od_res),
+      .o_tvalid(o_rx_tvalid),
+      .i_tready(i_rx_tready),
+      .o_tdata(o_rx_tdata),
+      .o_tkeep(o_rx_tkeep),
+      .o_tlast(o_rx_tlast),
+      .o_tuser(o_rx_tuser),
+      .o_ev_outer_corr(ro_ev_outer_corr),
+      .o_ev_frame_out(ro_ev_frame_out),
+      .o_ev_frame_uncorr(ro_ev_frame_uncorr),
+      .o_ev_frame_drop(ro_ev_frame_drop),
+      .o_ev_chk_fail(ro_ev_chk_fail),
+      .o_ev_mfc_jump(ro_ev_mfc_jump),
+      .o_hdr_mfc(ro_hdr_mfc),
+      .o_hdr_status(ro_hdr_status)
+  );
+
+  // TRANSMIT PATH AND REGISTERS, NOT BUILT
+  // The ports stay idle: no payload is accepted, no line word is offered and every
+  // APB access completes at once with PSLVERR.
+  assign o_tx_tready = 1'b0;
+  assign o_line_valid = 1'b0;
+  assign o_line_bits = '0;
+  assign o_pready = 1'b1;
+  assign o_prdata = '0;
+  assign o_pslverr = i_psel && i_penable;
+  assign o_irq = 1'b0;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_llr_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_llr_valid))
+  else $error("LLR valid unknown");
+  a_rx_tvalid_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_rx_tvalid))
+  else $error("RX tvalid unknown");
+`endif
+
+endmodule
