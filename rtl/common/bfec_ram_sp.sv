@@ -52,9 +52,11 @@ module bfec_ram_sp #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_addr_range :
-  assert property (@(posedge i_clk) i_ce |-> (i_addr < ADDR_W'(DEPTH)) || (DEPTH == (1 << ADDR_W)))
-  else $error("address out of range");
+  if (DEPTH < (1 << ADDR_W)) begin : g_addr_check
+    a_addr_range :
+    assert property (@(posedge i_clk) i_ce |-> i_addr < ADDR_W'(DEPTH))
+    else $error("address out of range");
+  end
   a_no_x_ctrl :
   assert property (@(posedge i_clk) !$isunknown(i_ce) && (!i_ce || !$isunknown({i_we, i_addr})))
   else $error("unknown RAM control");
