@@ -189,9 +189,12 @@ module bfec_top
   logic [MFC_W-1:0] ro_hdr_mfc;
   logic [STATUS_W-1:0] ro_hdr_status;
 
+  // The output stage keeps the global reset so that a packet already started when the
+  // receive path is disabled can close with a flagged tlast beat.
   bfec_rx_out u_rx_out (
       .i_clk(i_clk),
-      .i_rst_n(rx_rst_n),
+      .i_rst_n(i_rst_n),
+      .i_rx_en(rx_rst_n),
       .i_drain_valid(sw_drain_valid),
       .i_drain(sw_drain),
       .i_res_valid(od_res_valid),

@@ -1,0 +1,55 @@
+Bradawl-FEC microarchitecture
+=============================
+
+The receive path frames the 1,152-lane LLR stream, decodes the inner QC-LDPC with soft information, and passes hard bits with one reliability bit each into a staircase decoder. An outer BCH cleans up what the staircase leaves, and the payload goes to the client on AXI4-Stream. Everything runs on one 480 MHz clock (2.083 ns) on ASAP7. The frame format and the codes are specified in ``interface.rst``. This document describes how the units are built and why.
+
+.. code-block:: text
+
+    LLR 1152x5 -> framer -> ldpc_dec -> handoff -> sc_window <-> bch_dec x10
+                                                       |
+    AXI out <- rx_out <- outer_dec <------------------+ drain
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Job
+   * - ``bfec_framer``
+     - alignment search at every lane offset, lock state machine, realignment, polarity restore
+   * - ``bfec_ldpc_dec``
+     - four inner codewords per cycle, layered normalized min-sum, three iterations unrolled
+   * - ``bfec_handoff``
+     - hard and reliability bits, inner correction count, row and column syndromes, tile staging
+   * - ``bfec_sc_window``
+     - block memory, syndrome store, pass scheduler, in-flight tracker, veto, flips, drain
+   * - ``bfec_bch_dec``
+     - one syndrome-domain t = 3 component decoder, one code per cycle, ten instances
+   * - ``bfec_outer_dec``
+     - outer syndromes, error locator, roots and positions, one codeword per 16 cycles
+   * - ``bfec_rx_out``
+     - payload extraction, corrections, descrambler, checks, output buffer, AXI4-Stream
+   * - ``bfec_ram_sp``
+     - one-port RAM wrapper: a fakeram macro where the shape has one, flops below 4,096 bits
+
+Streams between units carry a valid and no ready. Nothing in the receive path stalls: the framer never waits for the window, the decoder pipeline drops stale decodes, and the output stage drops whole frames when its buffer lacks room.
+
+Shared definitions
+------------------
+
+Every frame constant, the header layout, the configuration defaults and the types of the streams between units are in ``bfec_pkg``. The fields and the BCH generators are in ``bfec_gf_pkg``, and the inner code's base matrix, its line order and the decoder widths in ``bfec_ldpc_pkg``. There is one build.
+
+We chose the following constants ourselves, and the checks named here confirm them.
+
+- The alignment word was found by a random search with local improvement for a peak aperiodic sidelobe of 10 at weight 64. The model's self-test recomputes both.
+- The field polynomials are x^11 + x^2 + 1 and x^14 + x^10 + x^6 + x + 1, both primitive. The generators are the products of the minimal polynomials of the odd powers of alpha up to 2t - 1, and the galois package checks them independently.
+- The inner code's shifts were found by a search over the eight ``A(q)``, the assignment of the odd ``D(q)`` and the line order, for the largest minimum number of unsatisfied checks over every run of at least 10 inverted LLRs inside a codeword. The best found is 8, which is close to what random syndromes over some 40,000 runs allow, so we set ``n_burst`` to 8.
+- The inner decoder's normalization is 0.75, done as ``n - (n >> 2)``.
+- The stream-start field is sent as 0101 rather than as ones, so that a burst cannot fake it.
+
+Receive-path reset
+------------------
+
+The receive units share one reset, ``i_rst_n`` combined with ``rx_en`` and registered once. The output stage keeps the global reset and sees ``rx_en`` on its own, so that a packet already started on the AXI port can close with a flagged tlast beat.
