@@ -34,7 +34,7 @@ PY
   log="$work/build/logs/${test#test-}.log"
   if [ "$result" = pass ]; then
     echo "SURVIVED  $id $unit $file:$line $op"
-  elif grep -q -E 'syntax error|Error-|elaboration' "$log" 2>/dev/null && ! grep -q -E 'TEST|watchdog|mismatch' "$log"; then
+  elif grep -q -E '^[^ :]+:[0-9]+:([0-9]+:)? error:' "$log" 2>/dev/null; then
     echo "NOBUILD   $id $unit $file:$line"
   else
     echo "KILLED    $id $unit $file:$line $op"
