@@ -1,0 +1,240 @@
+Soft-to-hard handoff
+====================
+
+``bfec_handoff`` sits between the inner decoder and the staircase window. Every valid word from the decoder carries four inner codewords, which are block rows ``2t`` and ``2t+1`` of the frame. The handoff turns their posteriors into hard bits and reliability bits, applies the burst rule, counts inner corrections, reads the stream-start field of the header, computes the row syndromes and the column syndromes of the block, and writes the block into the window's skewed memory one tile row at a time. Nothing in it waits for the window, and the window takes every transfer in the cycle it is presented.
+
+The rules it implements are those of the interface specification, sections "Inner code and line order", "Staircase code" and "Soft-to-hard handoff". This note covers how it is built and the timing that the window can rely on.
+
+Files
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``bfec_handoff.sv``
+     - held word, burst rule, block markers, end of stream, configuration copy
+   * - ``bfec_handoff_rsyn.sv``
+     - row syndromes, a constant XOR network in two stages
+   * - ``bfec_handoff_csyn.sv``
+     - the two column accumulators and their transfer
+   * - ``bfec_handoff_tile.sv``
+     - skew rotation, tile-row staging and the tile write stream
+   * - ``bfec_handoff_corr.sv``
+     - inner correction count, a three-stage popcount
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``i_cfg``
+     - in
+     - ``rx_cfg_t``
+     - ``rel_thresh`` and ``n_burst`` are used, the other fields are not
+   * - ``i_valid``, ``i_tag``, ``i_cw``
+     - in
+     - ``word_tag_t``, 4 x ``ldpc_cw_t``
+     - one decoded word, codeword ``w`` is row ``2t + w/2``, columns ``256(w%2)`` up
+   * - ``i_eos``
+     - in
+     - 1
+     - end of stream, never together with ``i_valid``
+   * - ``o_blk_start``, ``o_blk_info``
+     - out
+     - ``blk_info_t``
+     - a block begins, with its ``sos`` and stream-start flag
+   * - ``o_blk_done``
+     - out
+     - 1
+     - the block's last tile write and last row syndromes are presented
+   * - ``o_eos``
+     - out
+     - 1
+     - the last block of the stream is delivered, column transfer included
+   * - ``o_tile_valid``, ``o_tile``
+     - out
+     - ``tile_wr_t``
+     - one plane of one tile row, already in bank order
+   * - ``o_rsyn_valid``, ``o_rsyn``
+     - out
+     - 2 x ``row_syn_t``
+     - syndromes of rows ``2t`` (lane 0) and ``2t+1`` (lane 1), positions 512..1023
+   * - ``o_csyn_valid``, ``o_csyn``
+     - out
+     - ``col_syn_t``
+     - 32 column syndromes, codes ``32g`` to ``32g+31``, positions 0..511
+   * - ``o_ev_inner_corr``
+     - out
+     - 11
+     - inner corrections of one word, zero in cycles without a count
+
+Operation
+---------
+
+A word is not processed when it arrives. It waits in the held-word register until the next word of the stream arrives or ``i_eos`` is seen, because the reliability of its last codeword depends on the unsatisfied count of the next word's first codeword. That event is the release of the held word, and every output of the word follows it at a fixed distance.
+
+On arrival we keep only what the rest of the pipeline needs: the hard bit (sign of the posterior), the result of the magnitude test ``|P| >= rel_thresh`` and the four burst flags ``unsat >= n_burst``. That is 2,052 bits instead of the 9,240 bits of the word as delivered. The magnitude test avoids a negation: for a negative ``P``, ``|P| >= T`` holds exactly when ``~P[6:0] >= T - 1``, and ``T = 0`` is handled on its own.
+
+At release the burst flag of each held codeword is the OR of its own flag and those of its two line neighbours. The left neighbour is codeword 3 of the previous word, kept in ``left_own_r`` and cleared for a word that opens a stream (``sof`` and ``sos``). The right neighbour is codeword 0 of the arriving word, and there is none when the release comes from ``i_eos``. A reliability bit is the magnitude test with the burst flag of its codeword cleared.
+
+The released row pair then goes three ways in the same cycle:
+
+- into the row-syndrome network,
+- into the active column accumulator,
+- through the skew rotation into the tile path.
+
+Timing
+~~~~~~
+
+Let ``N`` be the cycle in which a release is seen on the inputs, ``E`` the cycle of ``i_eos`` and ``A`` the cycle in which a word arrives. At full rate a word is released one cycle after it arrives.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - For
+     - Cycle
+   * - ``o_blk_start``, ``o_blk_info``
+     - row pair 0
+     - ``N+1``
+   * - ``o_tile_valid``, data plane of tile row ``R``
+     - row pair ``8R+7``
+     - ``N+1``
+   * - ``o_tile_valid``, reliability plane of tile row ``R``
+     - row pair ``8R+7``
+     - ``N+2``
+   * - ``o_rsyn_valid``, ``o_rsyn``
+     - every row pair
+     - ``N+2``
+   * - ``o_blk_done``
+     - row pair 255
+     - ``N+2``
+   * - ``o_csyn_valid``, groups 0 to 15
+     - row pair 255
+     - ``N+2`` to ``N+17``
+   * - ``o_eos``
+     - ``i_eos``
+     - ``E+18``
+   * - ``o_ev_inner_corr``
+     - every word
+     - ``A+3``
+
+The window can rely on the following order.
+
+- ``o_blk_start`` comes at least one cycle before the block's first row syndromes and at least seven cycles before its first tile write.
+- ``o_blk_done`` is asserted in the same cycle as the block's last row-syndrome pair and its last reliability-plane write. At full rate the next block's ``o_blk_start`` falls in that same cycle. A done always belongs to the older block, so a window that applies the start after the done sees the right order.
+- The column transfer begins in the cycle of ``o_blk_done`` and runs for 16 consecutive cycles. At full rate it overlaps the next block's start, its first 15 row-syndrome pairs and both planes of its tile row 0. The next block uses the other accumulator.
+- ``o_eos`` comes one cycle after the last column group. A new stream whose first word arrived within 18 cycles of ``i_eos`` would have its ``o_blk_start`` before that ``o_eos``. The framer cannot relock that quickly, and the handoff handles it anyway.
+
+Row syndromes
+~~~~~~~~~~~~~
+
+The syndrome of row ``r`` is the XOR of ``sc_h(512 + c)`` over the columns ``c`` whose hard bit is 1. The 512 constants are built at elaboration, one ``localparam`` per column, because a single function that builds all of them runs past the step limit of some elaborators. The network has two stages: eight partial syndromes over 64 columns each, then their XOR. Each output bit is an XOR of about 32 inputs in the first stage and 8 in the second.
+
+Column syndromes
+~~~~~~~~~~~~~~~~
+
+Two accumulators of 512 x 33 bits alternate by block. The one in use XORs ``sc_h(r)`` into column ``c`` for every row ``r`` whose bit ``B[r][c]`` is 1, two rows a cycle. The two values ``sc_h(2t)`` and ``sc_h(2t+1)`` are not read from a table. They are stepped from row pair to row pair by constant multipliers, because moving down two rows divides ``S1``, ``S3`` and ``S5`` by ``alpha^2``, ``alpha^6`` and ``alpha^10``. Row pair 0 loads the constants ``sc_h(0)`` and ``sc_h(1)``, so the stepped registers need no reset.
+
+Row pair 0 also overwrites the accumulator instead of adding to it. The accumulator is therefore never cleared explicitly and needs no reset, which keeps reset off 33,792 flops and makes any start state harmless.
+
+After row pair 255 the accumulator is sent 32 codes a cycle. It shifts down by 32 columns each cycle and ``o_csyn`` is always loaded from columns 0 to 31, so the read side is a fixed two-way choice between the accumulators and not a 16-way multiplexer across the whole array.
+
+Tile staging
+~~~~~~~~~~~~
+
+Tile ``(R, C)`` lives in bank ``(R + C) mod 32``, and bit ``16y + x`` of a tile is ``B[16R + y][16C + x]``. Rotating a row up by ``16R`` bits puts the 16 bits of tile column ``C`` in the segment of its bank. We rotate each released row (2,048 bits a cycle over both planes, five levels of 2:1 multiplexers) rather than each tile row on its way out (8,192 bits), and register the result in the skew register.
+
+The staging buffer holds 14 rows of the data plane and all 16 rows of the reliability plane. When the skew register holds row pair 7 of a tile row, the data plane is presented at once, with rows 14 and 15 taken straight from the skew register. The reliability plane follows in the next cycle from staging, after rows 14 and 15 have been written. At full rate the next tile row's first pair is then still in the skew register, so rows 0 and 1 of staging are overwritten only after the reliability plane has left. No row is lost at 100% input valid.
+
+``o_tile`` is a 2:1 choice between staging and the skew register. A separate output register would cost another 8,192 flops.
+
+Correction count and stream-start flag
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The correction count does not depend on the burst rule, so it is taken at arrival: popcounts of 16 bits, sums of 8, and a final sum of 8 over the 1,024 information bits of the word.
+
+The stream-start flag is ``start_flag_set`` applied to the hard bits of row 0, columns 152 to 167, when row pair 0 is released.
+
+Configuration and reset
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``rel_thresh`` and ``n_burst`` are copied into registers every cycle, reset included, so a word in the first cycle after reset sees them. A change applies to words that arrive from the next cycle on, and is best made between streams.
+
+The synchronous reset clears the held flag, every valid bit of the pipeline, the accumulator select, the transfer state and the end-of-stream delay line. Words presented while reset is asserted are ignored, and the outputs are idle from the cycle after reset is sampled. Datapath registers are not reset: each is qualified by a valid bit or overwritten at row pair 0.
+
+Input rules
+~~~~~~~~~~~
+
+The following hold for the framer and the inner decoder, and each is a concurrent assertion in ``bfec_handoff``.
+
+- Words of a stream arrive in order, and ``sof`` is set exactly on word 0.
+- A stream opens with a stream-start frame (``sof`` and ``sos``) and closes with ``i_eos`` after word 255, so a stream-start word never finds a word held.
+- ``i_eos`` never comes with ``i_valid``.
+
+Because a stream always closes with ``i_eos``, the right neighbour of a held word is never from another stream and needs no mask.
+
+Resources and timing
+--------------------
+
+Synthesis of the handoff alone at the slow corner (RVT cells) gives 55,456 flops and 322,104 cells, with the 2,083 ps clock met by about 96 ps on the layout estimate. The worst path runs from the held word's ``sof`` bit through the row-position multiplexer into the stepped row columns, which also fan out to the 512 columns of the accumulators.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Flops
+   * - column accumulators
+     - 33,792
+   * - tile staging (14 + 16 rows)
+     - 15,360
+   * - skew register
+     - 2,048
+   * - held word
+     - 2,064
+   * - row-syndrome partials and outputs
+     - 623
+   * - column transfer output
+     - 1,061
+   * - correction popcount
+     - 397
+   * - row-position registers, control, configuration
+     - about 130
+
+Verification
+------------
+
+The bench ``dv/units/handoff/tb_handoff.sv`` drives random words (posteriors weighted towards the threshold, unsatisfied counts weighted towards ``n_burst``, channel signs that differ from the hard bit one time in ten, random data while ``i_valid`` is low) and computes every expected value from the interface specification on its own. Row and column syndromes come from the reference model's ``bfec_sc_syndrome`` over the corresponding code positions. The monitor checks every output in the exact cycle of the timing table, every tile bit of both planes, the block order rules above, and that nothing arrives that was not expected.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Stimulus
+     - Checks
+   * - ``test-handoff-full``
+     - 100% input valid, a stream of 3 frames then one of 2 with other thresholds
+     - 172,380
+   * - ``test-handoff-gaps``
+     - 30% and 10% idle cycles with runs of 20, random thresholds and burst levels
+     - 138,686
+   * - ``test-handoff-burst``
+     - isolated bursts on the first and last codeword of a word, of a frame and of a stream, a stream ending on a burst followed by one starting clean, and the extremes ``rel_thresh`` 0, 1, 127 and ``n_burst`` 0, 33
+     - 276,045
+   * - ``test-handoff-start``
+     - start fields with 0 to 4 mismatches, a zero field with a 16-bit inverted run and with a shorter run
+     - 275,778
+   * - ``test-handoff-reset``
+     - random start state, a reset in mid-frame with words still arriving, and a new stream in the first cycle after reset
+     - 116,171
+
+All five pass in the simulator, each in about two seconds, and the bench also builds and passes under Verilator. Faults planted by hand in the burst rule, the threshold test, the start-field position, both syndrome constants, the skew direction, the staging rows, the done timing, the accumulator overwrite and the end-of-stream delay were each caught by at least one case.
+
+Not covered here: the handoff in the top-level path, line and branch coverage, a gate-level run and a placed and routed timing check.

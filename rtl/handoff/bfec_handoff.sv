@@ -1,0 +1,249 @@
+// Soft-to-hard handoff: hard and reliability bits, burst rule, syndromes and tile writes.
+module bfec_handoff
+  import bfec_pkg::*;
+(
+    input logic    i_clk,
+    input logic    i_rst_n,
+    input rx_cfg_t i_cfg,
+
+    // inner decoder words
+    input logic                         i_valid,
+    input word_tag_t                    i_tag,
+    input logic                         i_eos,
+    input ldpc_cw_t  [CW_PER_CYCLE-1:0] i_cw,
+
+    // staircase window
+    output logic                                           o_blk_start,
+    output blk_info_t                                      o_blk_info,
+    output logic                                           o_blk_done,
+    output logic                                           o_eos,
+    output logic                                           o_tile_valid,
+    output tile_wr_t                                       o_tile,
+    output logic      [                ROWS_PER_CYCLE-1:0] o_rsyn_valid,
+    output row_syn_t  [                ROWS_PER_CYCLE-1:0] o_rsyn,
+    output logic                                           o_csyn_valid,
+    output col_syn_t                                       o_csyn,
+    output logic      [$clog2(CW_PER_CYCLE*INNER_K+1)-1:0] o_ev_inner_corr
+);
+
+  localparam int unsigned XFER_GROUPS = COLS / BANKS;
+  localparam int unsigned EOS_DELAY = 2 + XFER_GROUPS;  // past the last column group
+  localparam int unsigned MAG_W = POST_W - 1;
+  localparam logic [WORD_IDX_W-1:0] LAST_WORD = WORD_IDX_W'(FRAME_CYCLES - 1);
+
+  typedef logic [CW_PER_CYCLE-1:0][INNER_K-1:0] word_bits_t;
+  typedef logic [ROWS_PER_CYCLE-1:0][COLS-1:0] row_pair_t;
+
+  // CONFIGURATION COPY
+  // Loaded every cycle, reset included, so it is valid on the first word after reset.
+  logic [REL_THRESH_W-1:0] thresh_pos_r;
+  logic [REL_THRESH_W-1:0] thresh_neg_r;  // level for negative posteriors, threshold minus one
+  logic                    thresh_zero_r;
+  logic [     UNSAT_W-1:0] n_burst_r;
+
+  logic                    unused_cfg;  // the framer fields and rx_en act elsewhere
+
+  assign unused_cfg = ^{i_cfg.rx_en, i_cfg.fr_thresh, i_cfg.n_lock, i_cfg.n_loss};
+
+  always_ff @(posedge i_clk) begin
+    thresh_pos_r  <= i_cfg.rel_thresh;
+    thresh_neg_r  <= i_cfg.rel_thresh - 1'b1;
+    thresh_zero_r <= i_cfg.rel_thresh == '0;
+    n_burst_r     <= i_cfg.n_burst;
+  end
+
+  // ARRIVING WORD
+  word_bits_t                    hard_in;
+  word_bits_t                    relmag_in;
+  logic       [CW_PER_CYCLE-1:0] own_in;
+  logic                          stream_first_in;
+
+  // A negative posterior P has |P| >= T exactly when ~P[6:0] >= T - 1, which spares a negation.
+  always_comb begin
+    for (int w = 0; w < CW_PER_CYCLE; w++) begin
+      for (int k = 0; k < INNER_K; k++) begin
+        logic             negative;
+        logic [MAG_W-1:0] magnitude;
+        negative = i_cw[w].post[k][POST_W-1];
+        magnitude = i_cw[w].post[k][MAG_W-1:0] ^ {MAG_W{negative}};
+        hard_in[w][k] = negative;
+        relmag_in[w][k] = thresh_zero_r || (magnitude >= (negative ? thresh_neg_r : thresh_pos_r));
+      end
+      own_in[w] = i_cw[w].unsat >= n_burst_r;
+    end
+  end
+
+  assign stream_first_in = i_tag.sof && i_tag.sos;
+
+  // HELD WORD
+  // A word waits here for the first codeword of the next one, or for the end of the stream.
+  logic                          held_r;
+  word_tag_t                     held_tag_r;
+  logic       [CW_PER_CYCLE-1:0] held_own_r;
+  logic                          left_own_r;  // burst flag of the codeword before the held word
+  word_bits_t                    held_hard_r;
+  word_bits_t                    held_relmag_r;
+  logic                          release_word;
+
+  assign release_word = held_r && (i_valid || i_eos);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r     <= 1'b0;
+      held_tag_r <= '0;
+      held_own_r <= '0;
+      left_own_r <= 1'b0;
+    end else if (i_valid) begin
+      held_r     <= 1'b1;
+      held_tag_r <= i_tag;
+      held_own_r <= own_in;
+      left_own_r <= held_own_r[CW_PER_CYCLE-1] && !stream_first_in;
+    end else if (i_eos) begin
+      held_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      held_hard_r   <= hard_in;
+      held_relmag_r <= relmag_in;
+    end
+  end
+
+  // BURST RULE
+  logic       [CW_PER_CYCLE+1:0] own_line;  // held codewords with their line neighbours
+  logic       [CW_PER_CYCLE-1:0] burst;
+  word_bits_t                    rel_bits;
+
+  assign own_line = {i_valid && own_in[0], held_own_r, left_own_r};
+
+  always_comb begin
+    for (int w = 0; w < CW_PER_CYCLE; w++) begin
+      burst[w] = |own_line[w+:3];
+      rel_bits[w] = held_relmag_r[w] & {INNER_K{!burst[w]}};
+    end
+  end
+
+  // RELEASED ROW PAIR
+  row_pair_t release_hard;
+  row_pair_t release_rel;
+
+  for (genvar i = 0; i < ROWS_PER_CYCLE; i++) begin : g_row
+    assign release_hard[i] = {held_hard_r[2*i+1], held_hard_r[2*i]};
+    assign release_rel[i]  = {rel_bits[2*i+1], rel_bits[2*i]};
+  end
+
+  // BLOCK MARKERS
+  logic release_last_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_blk_start    <= 1'b0;
+      o_blk_info     <= '0;
+      release_last_r <= 1'b0;
+      o_blk_done     <= 1'b0;
+    end else begin
+      o_blk_start    <= release_word && held_tag_r.sof;
+      release_last_r <= release_word && held_tag_r.word == LAST_WORD;
+      o_blk_done     <= release_last_r;
+      if (release_word && held_tag_r.sof) begin
+        o_blk_info.sos <= held_tag_r.sos;
+        o_blk_info.start_flag <= start_flag_set(held_hard_r[0][HDR_START_LSB+:START_W]);
+      end
+    end
+  end
+
+  // END OF STREAM
+  logic [EOS_DELAY-1:0] eos_pipe_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) eos_pipe_r <= '0;
+    else eos_pipe_r <= {eos_pipe_r[EOS_DELAY-2:0], i_eos};
+  end
+
+  assign o_eos = eos_pipe_r[EOS_DELAY-1];
+
+  // ROW SYNDROMES
+  bfec_handoff_rsyn u_rsyn (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(release_word),
+      .i_word (held_tag_r.word),
+      .i_hard (release_hard),
+      .o_valid(o_rsyn_valid),
+      .o_rsyn (o_rsyn)
+  );
+
+  // COLUMN SYNDROMES
+  bfec_handoff_csyn u_csyn (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(release_word),
+      .i_first(held_tag_r.sof),
+      .i_last (held_tag_r.word == LAST_WORD),
+      .i_hard (release_hard),
+      .o_valid(o_csyn_valid),
+      .o_csyn (o_csyn)
+  );
+
+  // TILE STAGING
+  bfec_handoff_tile u_tile (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(release_word),
+      .i_word (held_tag_r.word),
+      .i_hard (release_hard),
+      .i_rel  (release_rel),
+      .o_valid(o_tile_valid),
+      .o_tile (o_tile)
+  );
+
+  // INNER CORRECTIONS
+  word_bits_t flips_in;
+
+  always_comb begin
+    for (int w = 0; w < CW_PER_CYCLE; w++) flips_in[w] = hard_in[w] ^ i_cw[w].ch_sign;
+  end
+
+  bfec_handoff_corr u_corr (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_valid),
+      .i_flips(flips_in),
+      .o_count(o_ev_inner_corr)
+  );
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_ctrl_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_valid, i_eos}))
+  else $error("handoff valid or eos unknown");
+
+  a_eos_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_valid && i_eos))
+  else $error("eos together with a word");
+
+  a_word_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      held_r && i_valid |-> i_tag.word == held_tag_r.word + 1'b1)
+  else $error("words out of order");
+
+  a_sof_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> i_tag.sof == (i_tag.word == 0))
+  else $error("start of frame off word 0");
+
+  a_stream_opens :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !held_r && i_valid |-> stream_first_in)
+  else $error("a stream opens without a stream-start frame");
+
+  a_stream_closes_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && stream_first_in |-> !held_r)
+  else $error("a stream starts before the previous one ended");
+
+  a_stream_closes_on_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      held_r && i_eos |-> held_tag_r.word == LAST_WORD)
+  else $error("stream ends inside a frame");
+`endif
+
+endmodule
