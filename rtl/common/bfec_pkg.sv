@@ -87,7 +87,7 @@ package bfec_pkg;
   localparam int unsigned N_LOCK_DEF = 2;
   localparam int unsigned N_LOSS_DEF = 4;
   localparam int unsigned REL_THRESH_W = 7;
-  localparam int unsigned REL_THRESH_DEF = 64;
+  localparam int unsigned REL_THRESH_DEF = 24;
   localparam int unsigned N_BURST_DEF = 8;
 
   // TYPES
