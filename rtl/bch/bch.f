@@ -1,0 +1,2 @@
+rtl/bch/bfec_bch_pkg.sv
+rtl/bch/bfec_bch_dec.sv
