@@ -6,4 +6,5 @@
 -f rtl/window/window.f
 -f rtl/outer/outer.f
 -f rtl/out/out.f
+-f rtl/regs/regs.f
 rtl/top/bfec_top.sv

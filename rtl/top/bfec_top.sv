@@ -45,10 +45,10 @@ module bfec_top
 );
 
   // CONFIGURATION
-  rx_cfg_t rx_cfg;
-  logic    rx_rst_n;
-
-  assign rx_cfg = RX_CFG_DEF;
+  rx_cfg_t             rx_cfg;
+  logic                rx_rst_n;
+  logic                tx_en;
+  logic [STATUS_W-1:0] tx_status;
 
   always_ff @(posedge i_clk) begin
     rx_rst_n <= i_rst_n && rx_cfg.rx_en;
@@ -215,16 +215,51 @@ module bfec_top
       .o_hdr_status(ro_hdr_status)
   );
 
-  // TRANSMIT PATH AND REGISTERS, NOT BUILT
-  // The ports stay idle: no payload is accepted, no line word is offered and every
-  // APB access completes at once with PSLVERR.
+  // REGISTERS
+  bfec_regs u_regs (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_psel(i_psel),
+      .i_penable(i_penable),
+      .i_pwrite(i_pwrite),
+      .i_paddr(i_paddr),
+      .i_pwdata(i_pwdata),
+      .i_pstrb(i_pstrb),
+      .i_pprot(i_pprot),
+      .o_pready(o_pready),
+      .o_prdata(o_prdata),
+      .o_pslverr(o_pslverr),
+      .i_fr_locked(fr_locked),
+      .i_fr_inverted(fr_inverted),
+      .i_fr_ev_lock(fr_ev_lock),
+      .i_fr_ev_loss(fr_ev_loss),
+      .i_fr_ev_slip(fr_ev_slip),
+      .i_ho_ev_inner_corr(ho_ev_inner_corr),
+      .i_sw_ev_flips(sw_ev_flips),
+      .i_sw_ev_veto(sw_ev_veto),
+      .i_sw_ev_stale(sw_ev_stale),
+      .i_sw_ev_refused(sw_ev_refused),
+      .i_sw_ev_unreplayed(sw_ev_unreplayed),
+      .i_ro_ev_outer_corr(ro_ev_outer_corr),
+      .i_ro_ev_frame_out(ro_ev_frame_out),
+      .i_ro_ev_frame_uncorr(ro_ev_frame_uncorr),
+      .i_ro_ev_frame_drop(ro_ev_frame_drop),
+      .i_ro_ev_chk_fail(ro_ev_chk_fail),
+      .i_ro_ev_mfc_jump(ro_ev_mfc_jump),
+      .i_ro_hdr_mfc(ro_hdr_mfc),
+      .i_ro_hdr_status(ro_hdr_status),
+      .i_tx_ev_len_err(1'b0),
+      .o_rx_cfg(rx_cfg),
+      .o_tx_en(tx_en),
+      .o_tx_status(tx_status),
+      .o_irq(o_irq)
+  );
+
+  // TRANSMIT PATH, NOT BUILT
+  // The ports stay idle: no payload is accepted and no line word is offered.
   assign o_tx_tready = 1'b0;
   assign o_line_valid = 1'b0;
   assign o_line_bits = '0;
-  assign o_pready = 1'b1;
-  assign o_prdata = '0;
-  assign o_pslverr = i_psel && i_penable;
-  assign o_irq = 1'b0;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
