@@ -1,0 +1,256 @@
+Bradawl-FEC interface specification
+===================================
+
+Bradawl-FEC takes 1,152 five-bit LLRs a cycle from the equalizer, finds the frame, decodes the inner QC-LDPC, the staircase code and the outer BCH, and hands payload to the client on a 1,024-bit AXI4-Stream. The transmit path builds and encodes the same frame. Everything runs on one clock, ``i_clk``, with a synchronous active-low reset ``i_rst_n``. This document specifies what is seen at the ports, fully enough to build a reference model and tests from it. All numbers are fixed in ``rtl/common/bfec_pkg.sv``, ``bfec_gf_pkg.sv`` and ``bfec_ldpc_pkg.sv``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``i_clk``
+     - in
+     - 1
+     - clock, 480 MHz
+   * - ``i_rst_n``
+     - in
+     - 1
+     - synchronous reset, active low
+   * - ``i_llr_valid``
+     - in
+     - 1
+     - an LLR word is present; there is no ready
+   * - ``i_llr``
+     - in
+     - 1152 x 5
+     - lane ``l`` in bits ``5l+4..5l``, two's complement (-16..15), positive means bit 0
+   * - ``o_rx_tvalid``, ``i_rx_tready``
+     - out, in
+     - 1, 1
+     - AXI4-Stream handshake of the payload output
+   * - ``o_rx_tdata``
+     - out
+     - 1024
+     - payload beat
+   * - ``o_rx_tkeep``
+     - out
+     - 128
+     - byte enables, all ones except on the last beat of a frame
+   * - ``o_rx_tlast``
+     - out
+     - 1
+     - last beat of a frame
+   * - ``o_rx_tuser``
+     - out
+     - 1
+     - frame uncorrectable, meaningful on the tlast beat only
+   * - ``i_tx_tvalid``, ``o_tx_tready``
+     - in, out
+     - 1, 1
+     - AXI4-Stream handshake of the transmit payload
+   * - ``i_tx_tdata``, ``i_tx_tkeep``, ``i_tx_tlast``
+     - in
+     - 1024, 128, 1
+     - transmit payload beat
+   * - ``o_line_valid``, ``i_line_ready``
+     - out, in
+     - 1, 1
+     - handshake of the encoded line word
+   * - ``o_line_bits``
+     - out
+     - 1152
+     - encoded hard bits, lane ``l`` in bit ``l``
+   * - ``i_psel`` .. ``o_pslverr``
+     - 
+     - 
+     - APB4 slave, 12-bit address, 32-bit data
+   * - ``o_irq``
+     - out
+     - 1
+     - interrupt, level, active high
+
+The transmit path is not built yet. Until it is, ``o_tx_tready`` and ``o_line_valid`` stay low.
+
+Frame format
+------------
+
+One frame is one staircase block ``B`` of 512 rows by 512 columns, bit ``B[r][c]``. Columns 0..478 carry information and columns 479..511 the staircase parity of the row. The information region (512 x 479 = 245,248 bits, row-major) holds 16 outer codewords. Outer codeword ``m`` (0..15) is rows ``32m..32m+31`` of the information region, 15,328 bits in row-major order, and its last 56 bits (row ``32m+31``, columns 423..478) are its parity.
+
+The header is the first 256 information bits of codeword 0, row 0 columns 0..255.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Header bits (row 0 column)
+     - Field
+   * - 0..127
+     - alignment word ``ALIGN_WORD``, bit ``i`` in column ``i``
+   * - 128..143
+     - multiframe counter, bit ``i`` in column ``128+i``
+   * - 144..151
+     - TX status byte, bit ``i`` in column ``144+i``
+   * - 152..167
+     - stream-start field: ``START_PATTERN`` (0, 1, 0, 1 ... from column 152) on a stream's first frame, zero otherwise
+   * - 168..255
+     - zero
+
+The alignment word is ``128'h37bf42e81b7765571f0c8c438c296d52`` with bit ``i`` sent ``i``-th. It has weight 64 and a peak aperiodic autocorrelation sidelobe of 10 (as a +-1 sequence). A receiver reads the stream-start field as set when it differs from ``START_PATTERN`` in at most 3 bits. A contiguous run of inverted bits over a zero field differs from the pattern in about half of the run, so a burst cannot fake a start.
+
+The payload is the 244,096 information bits that are neither header nor outer parity, in row-major order. Payload bit ``n`` is scrambled by XOR with bit ``n`` of an additive PRBS31 (x^31 + x^28 + 1) that restarts at every frame. The generator is a 31-bit register ``s`` whose output bit is ``s[30]`` and whose next state is ``{s[29:0], s[30] ^ s[27]}``. Its first state is ``{mfc[15:0], ~mfc[14:0]}``, where ``mfc`` is the frame's multiframe counter, so no seed is zero. Header and parity bits are not scrambled.
+
+Inner code and line order
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Inner codeword ``c`` (0..1023) carries the 256 information bits of row ``c/2``, columns ``256(c mod 2)`` to ``256(c mod 2)+255``, as information bits ``k`` = 0..255, followed by 32 parity bits. The codeword is sent as LLRs ``288c`` to ``288c+287`` of the frame, and input word ``t`` (0..255) carries LLRs ``1152t`` to ``1152t+1151`` in lanes 0..1151, so it holds codewords ``4t..4t+3`` and block rows ``2t`` and ``2t+1``.
+
+Within a codeword, information bit ``k`` is sent at line position ``k`` for ``k < 128`` and ``k+32`` otherwise, and parity bit ``v`` at line position ``128+v``. The first 128 LLRs of every frame are therefore the alignment word.
+
+The parity-check matrix is ``H = [C0 .. C7 | I32]`` with lifting 32. Circulant ``q`` is ``P^A(q) + P^(A(q)+D(q))`` with
+
+.. list-table::
+   :header-rows: 1
+
+   * - q
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+   * - A(q)
+     - 12
+     - 31
+     - 6
+     - 24
+     - 18
+     - 31
+     - 1
+     - 20
+   * - D(q)
+     - 9
+     - 11
+     - 13
+     - 15
+     - 5
+     - 3
+     - 7
+     - 1
+
+Information bit ``k`` belongs to circulant ``q = (k mod 128) mod 8`` at offset ``o = 16 (k div 128) + (k mod 128) div 8``, so consecutive line positions walk across the eight circulants. Check ``i`` (0..31) contains, for every ``q``, the bits of circulant ``q`` at offsets ``(i + A(q)) mod 32`` and ``(i + A(q) + D(q)) mod 32``, and parity bit ``i``. These 17 bits are the check's slots 0..16, in the order circulant 0 first offset, circulant 0 second offset, circulant 1 first offset and so on, with the parity bit in slot 16. Parity bit ``i`` is the XOR of the 16 information bits of check ``i``.
+
+Because every ``D(q)`` is odd, every information bit lies in one even and one odd check, so the even checks form layer 0 and the odd checks layer 1, and no bit appears twice in a layer. The ``D(q)`` are distinct and none is the negative of another modulo 32, so the girth is at least 6. The shifts were chosen so that inverting any run of 10 or more consecutive LLRs inside one codeword leaves at least 8 of its 32 checks unsatisfied. Inverting a whole codeword leaves all 32 unsatisfied because the row weight (17) is odd.
+
+Staircase code
+~~~~~~~~~~~~~~
+
+Component code ``(i, r)`` of block index ``i`` and ``r`` in 0..511 is the 1,024 bits ``[B(i-1)[0..511][r], B(i)[r][0..511]]``, position ``p`` 0..511 from column ``r`` of the previous block and 512..1023 from row ``r`` of this block. It is BCH(2047,2014) over GF(2^11) with t = 3, shortened to 1,024 bits. Position ``p`` is the coefficient of ``x^(1023-p)``, so the parity (columns 479..511 of row ``r`` of ``B(i)``) holds the lowest degrees. The field polynomial is x^11 + x^2 + 1 and the generator is ``GEN_SC`` (the product of the minimal polynomials of alpha, alpha^3 and alpha^5). The syndrome of a code is 33 bits, ``{S5, S3, S1}`` with ``S1`` in bits 10..0, and a bit at position ``p`` contributes ``alpha^(j(1023-p))`` to ``Sj``. The set of the 512 codes with block index ``i`` is set ``i``. Before a stream's first block the transmitter takes the previous block as all zero.
+
+Outer code
+~~~~~~~~~~
+
+Each outer codeword is BCH(16383,16327) over GF(2^14) with t = 4, shortened to 15,328 bits. Bit ``i`` of the codeword (row-major over its 32 rows of 479 information columns) is the coefficient of ``x^(15327-i)``. The field polynomial is x^14 + x^10 + x^6 + x + 1 and the generator ``GEN_OUTER`` is the product of the minimal polynomials of alpha, alpha^3, alpha^5 and alpha^7.
+
+Receive path
+------------
+
+Framer
+~~~~~~
+
+The framer counts, on every valid word, the mismatches between the hard decisions (an LLR is a 1 when negative) at each of the 1,152 lane offsets and the alignment word. The 128-bit window at offset ``o`` is lanes ``o..1151`` of the word followed by lanes ``0..`` of the next valid word. A normal hit has at most ``T`` mismatches and an inverted hit at least ``128-T``. Gaps in ``i_llr_valid`` are not seen by the framer, which counts valid words only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Behaviour
+   * - HUNT
+     - takes the lowest offset with a normal or an inverted hit, records offset and polarity, and moves to PRESYNC with one hit counted
+   * - PRESYNC
+     - checks only the recorded position, 256 valid words after the last one. A hit of the recorded polarity counts, and ``N_LOCK`` consecutive hits move to LOCK. Anything else returns to HUNT
+   * - LOCK
+     - checks only the locked position. A normal hit clears the miss count. An inverted hit is a slip when the other three codewords of the frame's first word fail more than 48 of their 96 checks in the current polarity: the polarity toggles from that frame on and a slip is counted. Any other result is a miss, and ``N_LOSS`` consecutive misses return to HUNT
+
+A window that passes both tests (possible only for ``T`` of 64 or more) counts as a normal hit. The word whose check returns the machine to HUNT is not searched again, and the hunt resumes with the next valid word. A slip clears the miss count. An ``n_lock`` or ``n_loss`` of 0 acts as 1. The slip test takes the hard decisions of the LLRs as they would leave the framer in the current polarity, so an erased (zero) LLR reads as 0 in either polarity.
+
+Frames are released only in LOCK, beginning with the frame whose alignment word completed the lock, and a frame that meets the ``N_LOSS``-th miss is not released. When lock is lost, the end of the stream is marked inside the receive path in the slot where that frame's first word would have left, so the last released frame is finished without a right neighbour. A released frame leaves the framer as 256 words, each the frame-aligned lanes ``o..1151`` of one valid word and ``0..o-1`` of the next. Under inverted polarity every LLR is negated, and -16 becomes +15. The slip test reads the parity checks of codewords 1, 2 and 3 because a burst over the alignment word does not invert them, while a real slip does.
+
+Inner decoder
+~~~~~~~~~~~~~
+
+The inner decoder runs three iterations of layered normalized min-sum, layer 0 then layer 1 in each, on four codewords a cycle. Its arithmetic is exact, as follows.
+
+- Posteriors ``P`` are 8-bit and saturate at -127 and +127. They start at the channel LLR.
+- For a check in the current layer, every slot ``s`` gets ``Q(s) = sat(P - R_old(s))``, where ``R_old`` is the message the same check sent in the previous iteration (zero in the first).
+- The magnitude ``m(s) = min(|Q(s)|, 31)``. ``min1`` is the smallest ``m`` of the 17 slots, ``idx`` the lowest slot holding it, and ``min2`` the smallest ``m`` of the other 16 slots.
+- The sign of ``Q`` is 1 when ``Q < 0``. The check's parity ``S`` is the XOR of the 17 signs.
+- The new message to slot ``s`` has magnitude ``n - (n >> 2)`` with ``n = min2`` for ``s = idx`` and ``min1`` otherwise (normalization by 0.75, rounded up), and sign ``S`` XOR the sign of ``Q(s)``.
+- The slot's posterior becomes ``sat(Q(s) + R_new(s))``.
+
+Per codeword the decoder reports the posteriors of the 256 information bits, the channel hard decision of each, and the number of checks (0..32) that the channel hard decisions of all 288 bits leave unsatisfied.
+
+Soft-to-hard handoff
+~~~~~~~~~~~~~~~~~~~~
+
+The hard bit is 1 when the posterior is negative. The reliability bit is 1 when ``|P| >= REL_THRESH`` and the codeword is not part of a burst. A codeword is part of a burst when its own unsatisfied count, or that of the codeword before or after it in line order within the same stream (across word and frame boundaries), is at least ``N_BURST``. A codeword without a neighbour on one side (the first of a stream, the last before the stream ends) is judged on the neighbours it has. An inner correction is an information bit whose hard bit differs from its channel hard decision. The stream-start flag of a block is read from the hard bits of its header field.
+
+Receive configuration
+---------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Default
+     - Meaning
+   * - ``rx_en``
+     - 1
+     - receive path enabled; clearing it holds the receive path in reset
+   * - ``fr_thresh`` (``T``)
+     - 24
+     - accepted alignment-word mismatches
+   * - ``n_lock``
+     - 2
+     - consecutive hits to lock, counting the first
+   * - ``n_loss``
+     - 4
+     - consecutive misses to lose lock
+   * - ``rel_thresh``
+     - 24
+     - posterior magnitude at and above which a bit is reliable
+   * - ``n_burst``
+     - 8
+     - unsatisfied checks that mark a codeword as part of a burst
+
+With five-bit channel LLRs and three iterations a posterior stays within +-40, so thresholds above 40 would mark every bit unreliable and disable the veto.
+
+Note that AWGN at a pre-FEC BER of 1e-2 leaves about 4.7 of 32 checks unsatisfied on average, so the default ``n_burst`` of 8 also marks a few percent of AWGN codewords unreliable. That costs only the veto's protection on those bits.
+
+.. include:: regs.rst
+
+Payload output
+--------------
+
+Every frame that the framer releases leaves as one AXI4-Stream packet of 239 beats, in input order, once. Payload bit ``n`` (descrambled) is bit ``n mod 1024`` of beat ``n div 1024``. The last beat carries 384 bits, ``o_rx_tkeep`` is ``48`` ones from bit 0 on it and all ones on every other beat, and the unused bits of the last beat are zero. ``o_rx_tvalid`` and the beat are held until accepted. ``o_rx_tuser`` is meaningful on the tlast beat and is set when the frame is uncorrectable:
+
+- an outer codeword of the frame could not be corrected,
+- the row-code consistency check failed (below),
+- the corrected alignment word differs from ``ALIGN_WORD``, or
+- the frame is the first of a stream and an outer codeword of it needed more than two corrections.
+
+A frame with ``o_rx_tuser`` clear matches the transmitted payload. The receiver descrambles with the multiframe counter of the corrected header, or with the previous frame's counter plus one when codeword 0 could not be corrected.
+
+The consistency check requires that, after outer correction, every row code of the block has a zero syndrome. It is skipped for a block whose own set was never decoded (the first block of a stream, or a block whose header sets the stream-start flag), and then the last rule of the list above applies instead.
+
+The output buffer holds 512 beats. When a frame begins to leave the staircase window and the buffer lacks room for all 239 of its beats, the whole frame is dropped and counted. A partial frame never leaves. With the client holding ``o_rx_tready`` low one cycle in eight, the port carries 224 beats per 256 cycles against 239 beats per frame, so at 100% input valid frames are dropped (about one in 16 once the buffer has filled). The sustainable input duty at that backpressure is 93.7%, above the 87.4% of a 400 Gb/s payload.
+
+Reset
+-----
+
+``i_rst_n`` resets the whole block. Clearing ``rx_en`` holds the receive path in reset while the rest runs. A receive-path reset discards every frame in progress. An output packet that has begun is not cut: it ends with a tlast beat that has ``o_rx_tuser`` set. While the receive path is in reset, ``i_llr`` is ignored and ``o_rx_tvalid`` is low apart from such a closing beat.
