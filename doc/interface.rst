@@ -248,9 +248,9 @@ A frame with ``o_rx_tuser`` clear matches the transmitted payload. The receiver 
 
 The consistency check requires that, after outer correction, every row code of the block has a zero syndrome. It is skipped for a block whose own set was never decoded (the first block of a stream, or a block whose header sets the stream-start flag), and then the last rule of the list above applies instead.
 
-The output buffer holds 512 beats. When a frame begins to leave the staircase window and the buffer lacks room for all 239 of its beats, the whole frame is dropped and counted. A partial frame never leaves. With the client holding ``o_rx_tready`` low one cycle in eight, the port carries 224 beats per 256 cycles against 239 beats per frame, so at 100% input valid frames are dropped (about one in 16 once the buffer has filled). The sustainable input duty at that backpressure is 93.7%, above the 87.4% of a 400 Gb/s payload.
+The output buffer holds 512 beats. A frame is accepted when, in the cycle its first row pair leaves the staircase window, at most 273 beats (512 less 239) of earlier frames have not yet been accepted on the AXI port, counting the beats in the read prefetch and the output register. Otherwise the whole frame is dropped and counted. A partial frame never leaves. With the client holding ``o_rx_tready`` low one cycle in eight, the port carries 224 beats per 256 cycles against 239 beats per frame, so at 100% input valid frames are dropped (about one in 16 once the buffer has filled). The sustainable input duty at that backpressure is 93.7%, above the 87.4% of a 400 Gb/s payload.
 
 Reset
 -----
 
-``i_rst_n`` resets the whole block. Clearing ``rx_en`` holds the receive path in reset while the rest runs. A receive-path reset discards every frame in progress. An output packet that has begun is not cut: it ends with a tlast beat that has ``o_rx_tuser`` set. While the receive path is in reset, ``i_llr`` is ignored and ``o_rx_tvalid`` is low apart from such a closing beat.
+``i_rst_n`` resets the whole block. Clearing ``rx_en`` holds the receive path in reset while the rest runs. A receive-path reset discards every frame in progress. An output packet that has begun is not cut: it ends with a tlast beat that has ``o_rx_tuser`` set. A beat already offered when ``rx_en`` falls stays until it is accepted. If it was not a tlast beat, a closing beat follows with tlast and tuser set, tkeep all ones and zero data. While the receive path is in reset, ``i_llr`` is ignored and ``o_rx_tvalid`` is low apart from a beat already offered and such a closing beat.

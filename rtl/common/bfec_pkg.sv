@@ -165,8 +165,8 @@ package bfec_pkg;
     logic eob;  // last row pair of the block
     logic chk_skip;  // the block's row codes were never decoded
     logic [ROW_W-2:0] pair;  // rows 2*pair and 2*pair+1
-    logic [1:0][COLS-1:0] row;
-    logic [1:0] [SYN_W-1:0] syn;  // final syndromes of the two row codes
+    logic [1:0][COLS-1:0] row;  // row[0] is row 2*pair, bit c is column c
+    logic [1:0][SYN_W-1:0] syn;  // final syndromes of the row codes, syn[0] for row 2*pair
   } drain_t;
 
   // outer decoder result for one codeword
