@@ -1,0 +1,943 @@
+// Stimulus, channel impairments, output checks and scoreboard of the top-level testbench.
+package bfec_tb_pkg;
+
+  import bfec_pkg::*;
+  import bfec_ldpc_pkg::info_line;
+
+  // SIZES
+  localparam int unsigned LINE_BITS = LANES * FRAME_CYCLES;
+  localparam longint unsigned FRAME_LLRS = longint'(LINE_BITS);
+  localparam int unsigned BLOCK_BITS = ROWS * COLS;
+  localparam int unsigned HDR_START_COL = HDR_START_LSB;
+  localparam int LLR_POS = 15;  // noise-free 0
+  localparam int LLR_NEG = -15;  // noise-free 1
+  localparam int LLR_FULL_NEG = -16;  // wrong-sign bursts use the full scale
+  localparam int unsigned SEARCH_AHEAD = 24;  // pending frames an output frame is matched against
+  localparam int unsigned ALIGN_IMAGE_CW = 200;  // row 100, columns 0..127
+
+  typedef llr_t [LANES-1:0] llr_word_t;
+  typedef logic [AXIS_W-1:0] beat_t;
+  typedef logic [AXIS_KEEP_W-1:0] keep_t;
+  typedef beat_t beats_t[BEATS_PER_FRAME];
+  typedef byte unsigned payload_t[PAYLOAD_BITS];
+  typedef byte unsigned line_t[LINE_BITS];
+  typedef byte unsigned block_t[BLOCK_BITS];
+  typedef byte llrs_t[LINE_BITS];
+
+  localparam keep_t LAST_KEEP = keep_t'({(LAST_BEAT_BITS / 8) {1'b1}});
+
+  // REFERENCE MODEL
+  import "DPI-C" function void bfec_tx_reset();
+  import "DPI-C" function void bfec_tx_frame(
+    input int mfc,
+    input int status,
+    input int start,
+    input byte unsigned payload[PAYLOAD_BITS],
+    output byte unsigned block[BLOCK_BITS],
+    output byte unsigned line[LINE_BITS]
+  );
+  import "DPI-C" function void bfec_chan_awgn(
+    input byte unsigned line[LINE_BITS],
+    input real pre_ber,
+    input int unsigned seed,
+    output byte llr[LINE_BITS]
+  );
+  import "DPI-C" function void bfec_ldpc_encode(
+    input  byte unsigned info[INNER_K],
+    output byte unsigned line[INNER_N]
+  );
+  import "DPI-C" function longint bfec_sc_syndrome(input byte unsigned bits[SC_N]);
+  import "DPI-C" function void bfec_rx_reset();
+  import "DPI-C" function void bfec_rx_push_word(input byte llr[LANES]);
+  import "DPI-C" function void bfec_rx_end_input();
+  import "DPI-C" function int bfec_rx_pop_frame(
+    output byte unsigned payload[PAYLOAD_BITS],
+    output int tuser,
+    output int mfc
+  );
+
+  // RANDOM NUMBERS
+  // Every stimulus draw comes from this generator so that a seed gives the same frames in
+  // any simulator. The simulator seed only sets the design's initial state.
+  class tb_rand;
+    longint unsigned state;
+
+    function new(longint unsigned seed);
+      state = seed ^ 64'h9e37_79b9_7f4a_7c15;
+      void'(next());
+    endfunction
+
+    // splitmix64
+    function longint unsigned next();
+      longint unsigned z;
+      state += 64'h9e37_79b9_7f4a_7c15;
+      z = state;
+      z = (z ^ (z >> 30)) * 64'hbf58_476d_1ce4_e5b9;
+      z = (z ^ (z >> 27)) * 64'h94d0_49bb_1331_11eb;
+      return z ^ (z >> 31);
+    endfunction
+
+    function int unsigned below(int unsigned limit);
+      return (limit == 0) ? 0 : int'(next() % longint'(limit));
+    endfunction
+
+    function int unsigned range(int unsigned low, int unsigned high);
+      return low + below(high - low + 1);
+    endfunction
+  endclass
+
+  // FRAME LAYOUT
+
+  // Payload index of block bit [row][col], or -1 for header, outer parity and staircase parity.
+  function automatic int payload_index(int unsigned row, int unsigned col);
+    int unsigned info;
+    int unsigned cw;
+    if (col >= INFO_COLS) return -1;
+    if (row == 0 && col < HDR_BITS) return -1;
+    if (row % OUTER_ROWS == OUTER_ROWS - 1 && col >= OUTER_PAR_COL) return -1;
+    info = row * INFO_COLS + col;
+    cw   = row / OUTER_ROWS;
+    return int'(info) - int'(HDR_BITS) - int'(cw * OUTER_PAR);
+  endfunction
+
+  // Scrambler bits n .. n+count-1 of a frame, bit i of the result is sequence bit n+i.
+  function automatic logic [AW_W-1:0] prbs_bits(logic [MFC_W-1:0] mfc, int unsigned n,
+                                                int unsigned count);
+    logic [PRBS_W-1:0] s;
+    logic [  AW_W-1:0] bits;
+    s = prbs_seed(mfc);
+    bits = '0;
+    for (int unsigned i = 0; i < n + count; i++) begin
+      if (i >= n) bits[i-n] = s[PRBS_W-1];
+      s = {s[PRBS_W-2:0], s[PRBS_W-1] ^ s[PRBS_TAP-1]};
+    end
+    return bits;
+  endfunction
+
+  function automatic byte wrong_sign(byte unsigned bit_value);
+    return (bit_value != 0) ? byte'(LLR_POS) : byte'(LLR_FULL_NEG);
+  endfunction
+
+  function automatic int saturate(int value);
+    return (value > LLR_POS) ? LLR_POS : (value < LLR_FULL_NEG) ? LLR_FULL_NEG : value;
+  endfunction
+
+  // CONFIGURATION
+  typedef enum {
+    GAP_NONE,
+    GAP_RANDOM,  // each cycle valid with probability permille
+    GAP_DUTY,    // fixed duty, evenly spread
+    GAP_BURSTY   // runs of valid words and runs of gaps, random lengths
+  } gap_e;
+
+  typedef enum {
+    READY_ALWAYS,
+    READY_RANDOM,
+    READY_ONE_IN_EIGHT
+  } ready_e;
+
+  typedef enum {
+    PAY_RANDOM,
+    PAY_ALIGN_LIKE  // the same payload every frame, holding alignment-word patterns
+  } payload_e;
+
+  typedef enum {
+    IMP_WRONG_SIGN,  // saturated LLRs of the wrong sign
+    IMP_ERASURE,  // zero LLRs
+    IMP_SLIP,  // polarity slip at the first LLR, slip-back after the last
+    IMP_LOS,  // loss of signal, all-zero LLRs
+    IMP_POSITIONS,  // wrong sign on listed line positions of one inner codeword
+    IMP_WEAK_FLIP,  // one inner codeword at magnitude 1 with listed information bits flipped
+    IMP_KINDS
+  } imp_e;
+
+  // One impairment. Positions are stream-wide LLR indices: LLR p of frame f is f*LINE_BITS+p.
+  class tb_impairment;
+    imp_e kind;
+    longint unsigned first;
+    longint unsigned count;
+    int unsigned offsets[$];  // IMP_POSITIONS: line positions; IMP_WEAK_FLIP: information bits
+    bit recoverable;  // the frames it touches must come out correct and unflagged
+    string label;
+
+    function new(imp_e kind, longint unsigned first, longint unsigned count, bit recoverable,
+                 string label);
+      this.kind = kind;
+      this.first = first;
+      this.count = count;
+      this.recoverable = recoverable;
+      this.label = label;
+    endfunction
+
+    function longint unsigned last();
+      return first + count - 1;
+    endfunction
+
+    function int unsigned first_frame();
+      return int'(first / FRAME_LLRS);
+    endfunction
+
+    function int unsigned last_frame();
+      return int'(last() / FRAME_LLRS);
+    endfunction
+  endclass
+
+  class tb_cfg;
+    string name;
+    longint unsigned seed;
+    int unsigned frames;  // frames that must be accounted for at the output
+    int unsigned start_pos;  // LLR of frame 0 that the stream begins with
+    gap_e gap;
+    int unsigned gap_permille;
+    ready_e ready;
+    int unsigned ready_permille;
+    real pre_ber;  // 0: noise-free
+    payload_e payload;
+    int unsigned mfc_first;
+    int unsigned status;
+    tb_impairment imps[$];
+    int unsigned lock_delay;  // extra frames before lock, when the test forces a false hunt
+    bit drops_allowed;  // skipped frames are output-buffer drops, reported
+    bit flags_allowed;  // any frame may be flagged uncorrectable (noisy channel)
+    bit check_latency;
+    int unsigned latency_max;
+    int unsigned watchdog;
+    int unsigned drop_earliest;  // frames after lock before which a drop is an error
+
+    function new(string name);
+      this.name = name;
+      seed = 1;
+      frames = 12;
+      start_pos = 0;
+      gap = GAP_NONE;
+      gap_permille = 1000;
+      ready = READY_ALWAYS;
+      ready_permille = 1000;
+      pre_ber = 0.0;
+      payload = PAY_RANDOM;
+      mfc_first = 0;
+      status = 'h5a;
+      lock_delay = 0;
+      drops_allowed = 0;
+      flags_allowed = 0;
+      check_latency = 0;
+      latency_max = 1800;
+      watchdog = 8000;
+      drop_earliest = 0;
+    endfunction
+
+    function void add(imp_e kind, int unsigned frame, longint unsigned pos, longint unsigned count,
+                      bit recoverable, string label);
+      tb_impairment imp;
+      imp = new(kind, longint'(frame) * FRAME_LLRS + pos, count, recoverable, label);
+      imps.push_back(imp);
+    endfunction
+
+    function tb_impairment add_list(imp_e kind, int unsigned frame, int unsigned codeword,
+                                    bit recoverable, string label);
+      tb_impairment imp;
+      imp = new(
+          kind,
+          longint'(frame) * FRAME_LLRS + longint'(INNER_N * codeword),
+          longint'(INNER_N),
+          recoverable,
+          label
+      );
+      imps.push_back(imp);
+      return imp;
+    endfunction
+  endclass
+
+  // EXPECTED FRAME
+  class tb_frame;
+    int unsigned index;
+    int unsigned mfc;
+    bit start;
+    beats_t beats;
+    bit expected;  // the framer is locked on it, so it must come out, and only then
+    bit flag_ok;  // a flagged frame is acceptable
+    longint last_input_cycle;
+    bit released;
+    bit flagged;
+    bit dropped;
+
+    function new(int unsigned index);
+      this.index = index;
+      expected = 1;
+      flag_ok = 0;
+      last_input_cycle = -1;
+    endfunction
+
+    function int unsigned distance(input beats_t other);
+      int unsigned bits;
+      bits = 0;
+      foreach (beats[i]) bits += $countones(beats[i] ^ other[i]);
+      return bits;
+    endfunction
+  endclass
+
+  // STIMULUS: transmitter, channel and impairment injector
+  class tb_source;
+    tb_cfg cfg;
+    tb_frame frames[$];
+    payload_t payload;
+    block_t block;
+    line_t line;
+    llrs_t llr;
+    int unsigned next_frame;
+    int unsigned limit;
+    bit locked_on[];  // the framer is locked on the frame, so it comes out
+    bit flag_ok[];
+    int unsigned lock_frame;
+    int unsigned injected[IMP_KINDS];
+    int unsigned errors;
+    int unsigned checks;
+
+    function new(tb_cfg cfg, int unsigned limit);
+      this.cfg = cfg;
+      this.limit = limit;
+      next_frame = 0;
+      errors = 0;
+      checks = 0;
+      foreach (injected[i]) injected[i] = 0;
+      plan();
+      bfec_tx_reset();
+    endfunction
+
+    // EXPECTATIONS
+    // Walks the framer's states over the alignment word of every frame. HUNT takes the first
+    // clean word at or after the first one sent in full (later when the test plants a false
+    // one), PRESYNC needs N_LOCK clean words in a row, and LOCK releases every frame except
+    // the one that meets the N_LOSS-th miss in a row. Any impairment over a word is a miss.
+    function void plan();
+      bit aw_hit;
+      bit hard[];
+      int unsigned hunt_from;
+      int unsigned hits;
+      int unsigned misses;
+      bit locked;
+      bit first_of_stream[];
+
+      locked_on = new[limit];
+      first_of_stream = new[limit];
+      flag_ok = new[limit];
+      hard = new[limit];
+      hunt_from = ((cfg.start_pos == 0) ? 0 : 1) + cfg.lock_delay;
+      hits = 0;
+      misses = 0;
+      locked = 0;
+      lock_frame = limit;
+      for (int unsigned f = 0; f < limit; f++) begin
+        longint unsigned aw_first;
+        aw_first = longint'(f) * FRAME_LLRS;
+        aw_hit   = 1;
+        hard[f]  = 0;
+        foreach (cfg.imps[i]) begin
+          if (cfg.imps[i].first < aw_first + longint'(AW_W) && cfg.imps[i].last() >= aw_first)
+            aw_hit = 0;
+          if (cfg.imps[i].first_frame() <= f && cfg.imps[i].last_frame() >= f &&
+              !cfg.imps[i].recoverable)
+            hard[f] = 1;
+        end
+
+        locked_on[f] = 0;
+        if (locked) begin
+          misses = aw_hit ? 0 : misses + 1;
+          if (misses >= N_LOSS_DEF) begin
+            locked = 0;
+            hits   = 0;
+          end else begin
+            locked_on[f] = 1;
+          end
+        end else if (f >= hunt_from) begin
+          hits = aw_hit ? hits + 1 : 0;
+          if (hits >= N_LOCK_DEF) begin
+            locked = 1;
+            misses = 0;
+            locked_on[f] = 1;
+            first_of_stream[f] = 1;
+            if (lock_frame == limit) lock_frame = f;
+          end
+        end
+      end
+
+      // A frame next to one that cannot be recovered may be flagged. So may the first frame
+      // of a stream on a noisy channel, whose rows no component code has decoded.
+      for (int unsigned f = 0; f < limit; f++)
+      flag_ok[f] = cfg.flags_allowed || hard[f] || (f > 0 && hard[f-1]) ||
+          (f + 1 < limit && hard[f+1]) || (first_of_stream[f] && cfg.pre_ber > 0.0);
+    endfunction
+
+    function void fill_payload(int unsigned index);
+      tb_rand rng;
+      longint unsigned word;
+      if (cfg.payload == PAY_ALIGN_LIKE) begin
+        if (index == 0) align_like_payload();
+        for (int unsigned n = 0; n < 32; n++) payload[PAYLOAD_BITS-32+n] = byte'(index >> n & 1);
+        return;
+      end
+      rng = new(cfg.seed * 1_000_003 + longint'(index));
+      for (int unsigned n = 0; n < PAYLOAD_BITS; n++) begin
+        if (n % 64 == 0) word = rng.next();
+        payload[n] = byte'(word[n%64]);
+      end
+    endfunction
+
+    // Client data repeated every frame but for a frame number in its last 32 bits: raw copies of the alignment word, and at codeword
+    // ALIGN_IMAGE_CW the word's image under the scrambler of frame 0, so that frame 0 carries
+    // a second alignment word on the line ahead of frame 1's.
+    function void align_like_payload();
+      logic [AW_W-1:0] image;
+      int n;
+      tb_rand rng;
+      rng = new(cfg.seed);
+      foreach (payload[i]) payload[i] = byte'(rng.below(2));
+      for (int unsigned row = 3; row < ROWS; row += 37) begin
+        for (int unsigned col = 0; col < AW_W; col++) begin
+          n = payload_index(row, col + 64);
+          if (n >= 0) payload[n] = byte'(ALIGN_WORD[col]);
+        end
+      end
+      n = payload_index(ALIGN_IMAGE_CW / 2, 0);
+      image = ALIGN_WORD ^ prbs_bits(MFC_W'(cfg.mfc_first), n, AW_W);
+      for (int unsigned k = 0; k < AW_W; k++) payload[n+k] = byte'(image[k]);
+    endfunction
+
+    function void pack_beats(tb_frame frame);
+      foreach (frame.beats[b]) frame.beats[b] = '0;
+      for (int unsigned n = 0; n < PAYLOAD_BITS; n++)
+      frame.beats[n/AXIS_W][n%AXIS_W] = payload[n][0];
+    endfunction
+
+    // Staircase code (index, 7) of the transmitted stream must have a zero syndrome; this
+    // catches a transmitter state lost between calls into the model.
+    function void check_staircase(block_t prev);
+      byte unsigned bits[SC_N];
+      longint syn;
+      for (int unsigned p = 0; p < COLS; p++) begin
+        bits[p] = prev[COLS*p+7];
+        bits[COLS+p] = block[COLS*7+p];
+      end
+      syn = bfec_sc_syndrome(bits);
+      checks++;
+      if (syn != 0) begin
+        errors++;
+        $error("stimulus: staircase code of frame %0d row 7 has syndrome %h", next_frame, syn);
+      end
+    endfunction
+
+    // Builds the next frame into llr[] and returns its record.
+    function tb_frame build();
+      tb_frame frame;
+      block_t  prev;
+      frame = new(next_frame);
+      frame.mfc = (cfg.mfc_first + next_frame) % (1 << MFC_W);
+      frame.start = (next_frame == 0);
+      frame.expected = locked_on[next_frame];
+      frame.flag_ok = flag_ok[next_frame];
+      fill_payload(next_frame);
+      prev = block;
+      bfec_tx_frame(int'(frame.mfc), int'(cfg.status), int'(frame.start), payload, block, line);
+      if (next_frame > 0) check_staircase(prev);
+      pack_beats(frame);
+
+      // channel
+      if (cfg.pre_ber > 0.0) begin
+        bfec_chan_awgn(line, cfg.pre_ber, 32'(cfg.seed * 7919 + longint'(next_frame)), llr);
+      end else begin
+        foreach (llr[p]) llr[p] = (line[p] != 0) ? byte'(LLR_NEG) : byte'(LLR_POS);
+      end
+
+      foreach (cfg.imps[i]) inject(cfg.imps[i]);
+      frames.push_back(frame);
+      next_frame++;
+      return frame;
+    endfunction
+
+    // IMPAIRMENT INJECTOR
+    function void inject(tb_impairment imp);
+      longint unsigned base;
+      int unsigned low;
+      int unsigned high;
+      base = longint'(next_frame) * FRAME_LLRS;
+      if (imp.last() < base || imp.first >= base + FRAME_LLRS) return;
+      low  = (imp.first > base) ? 32'(imp.first - base) : 0;
+      high = (imp.last() < base + FRAME_LLRS) ? 32'(imp.last() - base) : LINE_BITS - 1;
+      injected[imp.kind]++;
+      case (imp.kind)
+        IMP_WRONG_SIGN: for (int unsigned p = low; p <= high; p++) llr[p] = wrong_sign(line[p]);
+        IMP_ERASURE, IMP_LOS: for (int unsigned p = low; p <= high; p++) llr[p] = 0;
+        IMP_SLIP:
+        for (int unsigned p = low; p <= high; p++) llr[p] = byte'(saturate(-int'(llr[p])));
+        IMP_POSITIONS:
+        foreach (imp.offsets[i]) llr[low+imp.offsets[i]] = wrong_sign(line[low+imp.offsets[i]]);
+        IMP_WEAK_FLIP: weak_flip(low, imp.offsets);
+        default: ;
+      endcase
+    endfunction
+
+    // Received as a valid inner codeword that differs from the sent one in the listed
+    // information bits (each with its two parity bits), at magnitude 1 so that no bit of it
+    // is reliable at any threshold. The inner decoder cannot see these errors, so the
+    // staircase must fix them.
+    function void weak_flip(int unsigned low, int unsigned bits[$]);
+      byte unsigned info[INNER_K];
+      byte unsigned flip[INNER_N];
+      foreach (info[k]) info[k] = 0;
+      foreach (bits[i]) info[bits[i]] = 1;
+      bfec_ldpc_encode(info, flip);
+      for (int unsigned p = 0; p < INNER_N; p++)
+      llr[low+p] = ((line[low+p] ^ flip[p]) != 0) ? -8'sd1 : 8'sd1;
+    endfunction
+  endclass
+
+  // LINE DRIVER: words in line order from an arbitrary start, with valid gaps
+  class tb_driver;
+    tb_cfg cfg;
+    tb_source source;
+    tb_rand rng;
+    tb_frame current;
+    int unsigned pos;
+    int unsigned duty_acc;
+    int unsigned run_left;
+    bit run_valid;
+    longint unsigned words;
+    longint unsigned gaps;
+
+    function new(tb_cfg cfg, tb_source source);
+      this.cfg = cfg;
+      this.source = source;
+      rng = new(cfg.seed + 17);
+      current = source.build();
+      pos = cfg.start_pos;
+      duty_acc = 0;
+      run_left = 0;
+      run_valid = 1;
+      words = 0;
+      gaps = 0;
+    endfunction
+
+    function bit done();
+      return current == null;
+    endfunction
+
+    function bit valid_next();
+      case (cfg.gap)
+        GAP_NONE: return 1;
+        GAP_RANDOM: return rng.below(1000) < cfg.gap_permille;
+        GAP_DUTY: begin
+          duty_acc += cfg.gap_permille;
+          if (duty_acc >= 1000) begin
+            duty_acc -= 1000;
+            return 1;
+          end
+          return 0;
+        end
+        GAP_BURSTY: begin
+          if (run_left == 0) begin
+            run_valid = !run_valid;
+            run_left  = run_valid ? rng.range(1, 40) : rng.range(1, 6);
+          end
+          run_left--;
+          return run_valid;
+        end
+        default: return 1;
+      endcase
+    endfunction
+
+    // Next input word. ended is the index of the frame whose last LLR it carries, or -1.
+    function void next_word(output llr_word_t word, output int ended);
+      ended = -1;
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        if (current == null) begin
+          word[lane] = '0;
+          continue;
+        end
+        word[lane] = llr_t'(source.llr[pos]);
+        pos++;
+        if (pos == LINE_BITS) begin
+          ended = int'(current.index);
+          pos = 0;
+          current = (source.next_frame < source.limit) ? source.build() : null;
+        end
+      end
+      words++;
+    endfunction
+  endclass
+
+  // AXI4-STREAM SINK with backpressure and framing checks
+  class tb_sink;
+    tb_cfg cfg;
+    tb_rand rng;
+    beats_t beats;
+    int unsigned beat_count;
+    bit hold;  // tvalid was high without tready in the previous cycle
+    beat_t hold_data;
+    keep_t hold_keep;
+    bit hold_last;
+    bit hold_user;
+    longint unsigned accepted;
+    longint unsigned stalled;
+    int unsigned errors;
+    longint unsigned checks;
+
+    function new(tb_cfg cfg);
+      this.cfg = cfg;
+      rng = new(cfg.seed + 29);
+      beat_count = 0;
+      hold = 0;
+      accepted = 0;
+      stalled = 0;
+      errors = 0;
+      checks = 0;
+    endfunction
+
+    function bit ready_next(longint cycle);
+      case (cfg.ready)
+        READY_ALWAYS: return 1;
+        READY_RANDOM: return rng.below(1000) < cfg.ready_permille;
+        READY_ONE_IN_EIGHT: return (cycle % 8) != 7;
+        default: return 1;
+      endcase
+    endfunction
+
+    function void fail(string text);
+      errors++;
+      $error("output: %s", text);
+    endfunction
+
+    // One clock edge. Returns 1 when a frame has been completed into beats.
+    function bit sample (bit tvalid, bit tready, beat_t tdata, keep_t tkeep, bit tlast, bit tuser,
+                         output bit frame_user);
+      bit complete;
+      complete   = 0;
+      frame_user = 0;
+
+      // data held while not accepted
+      if (hold) begin
+        checks++;
+        if (!tvalid) fail("tvalid dropped before the beat was accepted");
+        else if (tdata !== hold_data || tkeep !== hold_keep || tlast !== hold_last ||
+                 (tlast && tuser !== hold_user))
+          fail("beat changed while tvalid was high and tready low");
+      end
+      hold = tvalid && !tready;
+      hold_data = tdata;
+      hold_keep = tkeep;
+      hold_last = tlast;
+      hold_user = tuser;
+      if (tvalid && !tready) stalled++;
+      if (!(tvalid && tready)) return 0;
+
+      // framing of an accepted beat
+      accepted++;
+      checks++;
+      if ($isunknown({tdata, tkeep, tlast}) || (tlast && $isunknown(tuser)))
+        fail($sformatf("unknown bits in beat %0d", beat_count));
+      if (beat_count < BEATS_PER_FRAME) beats[beat_count] = tdata;
+      beat_count++;
+      if (beat_count < BEATS_PER_FRAME) begin
+        if (tlast) fail($sformatf("tlast on beat %0d of a frame", beat_count - 1));
+        if (tkeep !== '1) fail($sformatf("tkeep %h on beat %0d", tkeep, beat_count - 1));
+      end else if (beat_count == BEATS_PER_FRAME) begin
+        if (!tlast) fail("no tlast on beat 238");
+        if (tkeep !== LAST_KEEP) fail($sformatf("tkeep %h on the last beat", tkeep));
+        if (tdata[AXIS_W-1:LAST_BEAT_BITS] !== '0) fail("unused bits of the last beat not zero");
+      end else if (tlast) begin
+        fail($sformatf("frame of %0d beats", beat_count));
+      end
+      if (tlast) begin
+        complete   = (beat_count == BEATS_PER_FRAME);
+        frame_user = tuser;
+        beat_count = 0;
+      end
+      return complete;
+    endfunction
+  endclass
+
+  // RECEIVE MODEL
+  // The model's frame-level receiver sees the same valid words as the design and releases its
+  // frames in input order, with no output buffer. Design frames are paired with model frames
+  // in order, skipping the model frames of the design's counted drops.
+  class tb_out_frame;
+    beats_t beats;
+    bit user;
+    int unsigned mfc;
+    int unsigned drops_before;  // frames dropped by the design just ahead of this one
+
+    function new(input beats_t beats, bit user, int unsigned mfc, int unsigned drops_before);
+      this.beats = beats;
+      this.user = user;
+      this.mfc = mfc;
+      this.drops_before = drops_before;
+    endfunction
+  endclass
+
+  class tb_model;
+    tb_out_frame released[$];
+    tb_out_frame expected[$];
+    byte unsigned payload[PAYLOAD_BITS];
+    byte word_llr[LANES];
+    int unsigned compared;
+    int unsigned errors;
+    longint unsigned checks;
+
+    function new();
+      compared = 0;
+      errors   = 0;
+      checks   = 0;
+      bfec_rx_reset();
+    endfunction
+
+    function void push(llr_word_t word);
+      foreach (word_llr[lane]) word_llr[lane] = byte'(word[lane]);
+      bfec_rx_push_word(word_llr);
+    endfunction
+
+    function void fail(string text);
+      errors++;
+      $error("model: %s", text);
+    endfunction
+
+    function void take_model();
+      int tuser;
+      int mfc;
+      beats_t beats;
+      tb_out_frame frame;
+      while (bfec_rx_pop_frame(
+          payload, tuser, mfc
+      ) != 0) begin
+        foreach (beats[b]) beats[b] = '0;
+        for (int unsigned n = 0; n < PAYLOAD_BITS; n++) beats[n/AXIS_W][n%AXIS_W] = payload[n][0];
+        frame = new(beats, tuser != 0, mfc, 0);
+        expected.push_back(frame);
+      end
+    endfunction
+
+    // Pairs what both sides have released so far.
+    function void compare();
+      tb_out_frame mine;
+      tb_out_frame theirs;
+      int unsigned bits;
+      take_model();
+      while (released.size() > 0 && expected.size() > released[0].drops_before) begin
+        mine = released.pop_front();
+        repeat (mine.drops_before) void'(expected.pop_front());
+        theirs = expected.pop_front();
+        compared++;
+        checks++;
+        if (mine.user != theirs.user)
+          fail($sformatf(
+               "frame with counter %0d: tuser %0b, the model gives %0b",
+               mine.mfc,
+               mine.user,
+               theirs.user
+               ));
+        if (!mine.user && !theirs.user && mine.mfc != theirs.mfc)
+          fail($sformatf(
+               "design released the frame with counter %0d, the model %0d", mine.mfc, theirs.mfc));
+        bits = 0;
+        foreach (mine.beats[b]) bits += $countones(mine.beats[b] ^ theirs.beats[b]);
+        if (bits != 0)
+          fail($sformatf(
+               "frame with counter %0d: %0d payload bits differ from the model", mine.mfc, bits));
+      end
+    endfunction
+
+    // At the end the model is flushed, and every design frame must have found its pair.
+    function void close();
+      bfec_rx_end_input();
+      compare();
+      checks++;
+      if (released.size() > 0)
+        fail($sformatf(
+             "%0d design frames have no model frame, the first with counter %0d",
+             released.size(),
+             released[0].mfc
+             ));
+    endfunction
+  endclass
+
+  // SCOREBOARD
+  class tb_scoreboard;
+    tb_cfg cfg;
+    tb_source source;
+    tb_model model;
+    int unsigned next_index;
+    int unsigned out_frames;
+    int unsigned flagged;
+    int unsigned drops;
+    int unsigned drops_reported;  // drops already passed on to the model comparison
+    int first_drop;  // frame index of the first drop
+    int first_release;
+    int unsigned errors;
+    longint unsigned checks;
+    longint latency_min;
+    longint latency_max;
+    longint latency_sum;
+    int unsigned latency_count;
+
+    function new(tb_cfg cfg, tb_source source);
+      this.cfg = cfg;
+      this.source = source;
+      model = new();
+      next_index = 0;
+      out_frames = 0;
+      flagged = 0;
+      drops = 0;
+      drops_reported = 0;
+      first_drop = -1;
+      first_release = -1;
+      errors = 0;
+      checks = 0;
+      latency_min = -1;
+      latency_max = 0;
+      latency_sum = 0;
+      latency_count = 0;
+    endfunction
+
+    function void fail(string text);
+      errors++;
+      $error("scoreboard: %s", text);
+    endfunction
+
+    // Frames skipped ahead of a released one.
+    function void skip(int unsigned index);
+      tb_frame frame;
+      frame = source.frames[index];
+      checks++;
+      if (!frame.expected) return;
+      if (cfg.drops_allowed && first_release >= 0) begin
+        frame.dropped = 1;
+        drops++;
+        if (first_drop < 0) first_drop = int'(index);
+        if (index < first_release + cfg.drop_earliest)
+          fail($sformatf(
+               "frame %0d dropped only %0d frames after lock", index, index - first_release));
+        return;
+      end
+      fail($sformatf("frame %0d (mfc %0d) was never released", index, frame.mfc));
+    endfunction
+
+    function void to_model(input beats_t beats, bit user, int unsigned mfc);
+      tb_out_frame frame;
+      frame = new(beats, user, mfc, drops - drops_reported);
+      drops_reported = drops;
+      model.released.push_back(frame);
+      model.compare();
+    endfunction
+
+    function int find_equal(input beats_t beats, int unsigned low, int unsigned high);
+      for (int unsigned k = low; k < high && k < source.frames.size(); k++)
+      if (source.frames[k].beats == beats) return int'(k);
+      return -1;
+    endfunction
+
+    function void frame_out(input beats_t beats, bit user, longint cycle);
+      int found;
+      int unsigned best;
+      int unsigned best_distance;
+      int unsigned distance;
+      tb_frame frame;
+      out_frames++;
+      checks++;
+      found = find_equal(beats, next_index, next_index + SEARCH_AHEAD);
+
+      // A frame equal to no pending payload is placed at the pending frame it is closest to,
+      // or else at the next frame the framer is locked on.
+      if (found < 0) begin
+        best = next_index;
+        best_distance = PAYLOAD_BITS;
+        for (
+            int unsigned k = next_index;
+            k < next_index + SEARCH_AHEAD && k < source.frames.size();
+            k++
+        ) begin
+          distance = source.frames[k].distance(beats);
+          if (distance < best_distance) begin
+            best = k;
+            best_distance = distance;
+          end
+        end
+        if (best_distance >= PAYLOAD_BITS / 8) begin
+          best = next_index;
+          while (best < source.frames.size() && !source.frames[best].expected) best++;
+        end
+        if (!user) begin
+          int older;
+          older = find_equal(beats, 0, next_index);
+          if (older >= 0) begin
+            fail($sformatf(
+                 "frame %0d released again or out of order (expected frame %0d next)",
+                 older,
+                 next_index
+                 ));
+            return;
+          end
+          if (best < source.frames.size())
+            fail($sformatf(
+                 "unflagged frame differs from frame %0d (mfc %0d) in %0d bits",
+                 best,
+                 source.frames[best].mfc,
+                 source.frames[best].distance(
+                     beats
+                 )
+                 ));
+        end
+        found = int'(best);
+      end
+      if (found >= source.frames.size()) begin
+        fail("frame released beyond the last transmitted frame");
+        return;
+      end
+
+      for (int unsigned k = next_index; k < found; k++) skip(k);
+      frame = source.frames[found];
+      to_model(beats, user, frame.mfc);
+      next_index = found + 1;
+      frame.released = 1;
+      frame.flagged = user;
+      if (first_release < 0) first_release = found;
+      if (!frame.expected)
+        fail($sformatf("frame %0d released while the framer cannot be locked on it", found));
+      if (user) begin
+        flagged++;
+        if (!frame.flag_ok && !cfg.flags_allowed)
+          fail($sformatf("frame %0d (mfc %0d) flagged uncorrectable", found, frame.mfc));
+        else $display("[%0d] frame %0d flagged uncorrectable", cycle, found);
+      end
+
+      // latency from the frame's last input word to its last beat
+      if (frame.last_input_cycle >= 0) begin
+        longint latency;
+        latency = cycle - frame.last_input_cycle;
+        latency_sum += latency;
+        latency_count++;
+        if (latency_min < 0 || latency < latency_min) latency_min = latency;
+        if (latency > latency_max) latency_max = latency;
+        if (cfg.check_latency && latency > longint'(cfg.latency_max))
+          fail($sformatf("frame %0d latency %0d cycles, above %0d", found, latency, cfg.latency_max
+               ));
+      end
+    endfunction
+
+    // Frames up to the test's count are all accounted for.
+    function bit finished();
+      return next_index >= cfg.frames;
+    endfunction
+
+    function void close();
+      for (int unsigned k = 0; k < cfg.frames && k < source.frames.size(); k++) begin
+        checks++;
+        if (!source.frames[k].released && source.frames[k].expected &&
+            !source.frames[k].dropped && k >= next_index)
+          fail($sformatf("frame %0d never came out", k));
+      end
+      if (cfg.check_latency && latency_count == 0) fail("no latency measured");
+      model.close();
+      errors += model.errors;
+      checks += model.checks;
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,247 @@
+// Top-level test cases: stimulus, impairments and what each one expects.
+package bfec_tb_tests_pkg;
+
+  import bfec_pkg::*;
+  import bfec_ldpc_pkg::info_index;
+  import bfec_ldpc_pkg::info_line;
+  import bfec_tb_pkg::*;
+
+  localparam int unsigned ROW_LLRS = 2 * INNER_N;
+
+  localparam longint unsigned FRAME = longint'(LINE_BITS);
+  localparam longint unsigned CW = longint'(INNER_N);
+  localparam longint unsigned ROW = longint'(ROW_LLRS);
+  localparam longint unsigned WORD = longint'(LANES);
+
+  function automatic longint unsigned cw_pos(int unsigned codeword);
+    return longint'(codeword) * CW;
+  endfunction
+
+  function automatic longint unsigned row_pos(int unsigned row);
+    return longint'(row) * ROW;
+  endfunction
+
+  function automatic tb_cfg test_config(string name, int unsigned long_frames);
+    tb_cfg cfg;
+    tb_rand rng;
+    tb_impairment imp;
+    cfg = new(name);
+
+    case (name)
+      // NORMAL OPERATION
+      "noise-free": begin
+        cfg.seed   = 101;
+        cfg.frames = 12;
+      end
+      "awgn-1e3": begin
+        cfg.seed = 102;
+        cfg.frames = 10;
+        cfg.pre_ber = 1.0e-3;
+      end
+      "awgn-5e3": begin
+        cfg.seed = 103;
+        cfg.frames = 10;
+        cfg.pre_ber = 5.0e-3;
+      end
+      "awgn-1e2": begin
+        cfg.seed = 104;
+        cfg.frames = 10;
+        cfg.pre_ber = 1.0e-2;
+        cfg.flags_allowed = 1;
+      end
+      "gaps-random": begin
+        cfg.seed = 105;
+        cfg.frames = 10;
+        cfg.pre_ber = 1.0e-3;
+        cfg.gap = GAP_RANDOM;
+        cfg.gap_permille = 700;
+        cfg.ready = READY_RANDOM;
+        cfg.ready_permille = 800;
+        cfg.watchdog = 12000;
+      end
+
+      // THROUGHPUT AND LATENCY
+      "full-rate": begin
+        cfg.seed = 111;
+        cfg.frames = long_frames;
+        cfg.pre_ber = 5.0e-3;
+        cfg.check_latency = 1;
+      end
+      "bp-full": begin
+        cfg.seed = 112;
+        cfg.frames = long_frames;
+        cfg.ready = READY_ONE_IN_EIGHT;
+        cfg.drops_allowed = 1;
+        cfg.drop_earliest = 12;
+      end
+      "bp-937": begin
+        cfg.seed = 113;
+        cfg.frames = long_frames;
+        cfg.gap = GAP_DUTY;
+        cfg.gap_permille = 937;
+        cfg.ready = READY_ONE_IN_EIGHT;
+      end
+      "duty-874": begin
+        cfg.seed = 114;
+        cfg.frames = 12;
+        cfg.pre_ber = 5.0e-3;
+        cfg.gap = GAP_DUTY;
+        cfg.gap_permille = 874;
+        cfg.ready = READY_ONE_IN_EIGHT;
+      end
+      "pass-budget": begin
+        cfg.seed = 115;
+        cfg.frames = 16;
+        cfg.pre_ber = 1.0e-2;
+        cfg.flags_allowed = 1;
+        cfg.check_latency = 1;
+      end
+      "gap-invariance": begin
+        // Run twice from reset, the second time with bursty gaps; see the testbench.
+        cfg.seed = 116;
+        cfg.frames = 10;
+        cfg.pre_ber = 1.0e-2;
+        cfg.flags_allowed = 1;
+      end
+
+      // CORNER CASES
+      "slip": begin
+        cfg.seed   = 121;
+        cfg.frames = 16;
+        // short slip inside frame 5, slip-back two codewords later
+        cfg.add(IMP_SLIP, 5, cw_pos(401) + 100, 700, 1, "slip, slip-back in frame");
+        // slip late in frame 8 and slip-back late in frame 9, across an alignment word
+        cfg.add(IMP_SLIP, 8, cw_pos(1021) + 50, FRAME + 2 * CW + 46, 1,
+                "slip, slip-back across a frame");
+        // long slip inside frame 12, too many rows to correct
+        cfg.add(IMP_SLIP, 12, 40 * WORD, 80 * WORD, 0, "long slip in frame");
+      end
+      "burst-rows": begin
+        cfg.seed   = 122;
+        cfg.frames = 12;
+        // a whole codeword inverted, from the middle of row 150 into row 151
+        cfg.add(IMP_WRONG_SIGN, 5, cw_pos(301) + 150, CW + 138 + 100, 1, "rows 150-151");
+        // the same across an input word boundary, codewords 243 to 245
+        cfg.add(IMP_WRONG_SIGN, 8, cw_pos(243) + 20, 2 * CW + 40, 1, "rows 121-122");
+      end
+      "los-relock": begin
+        cfg.seed   = 123;
+        cfg.frames = 20;
+        cfg.add(IMP_LOS, 5, 100 * WORD, 6 * FRAME, 0, "six frames of loss");
+        cfg.watchdog = 12 * 256 + 8000;
+      end
+      "crossing-decodes": begin
+        cfg.seed   = 124;
+        cfg.frames = 14;
+        // Row 0 of the block gets four unreliable errors, three of which only the column codes
+        // of the next set can fix. Column 511 is then corrected by row code (j-1, 0) and column
+        // code (j, 511) at the half boundary. Row 5 does the same with payload column 300.
+        for (int unsigned f = 5; f <= 8; f += 3) begin
+          imp = cfg.add_list(IMP_WEAK_FLIP, f, 1, 1, "row 0, columns 511 260 270 280");
+          imp.offsets = '{255, 4, 14, 24};
+          imp = cfg.add_list(IMP_WEAK_FLIP, f, 11, 1, "row 5, columns 300 290 310 320");
+          imp.offsets = '{44, 34, 54, 64};
+        end
+      end
+      "align-like": begin
+        cfg.seed = 125;
+        cfg.frames = 10;
+        cfg.payload = PAY_ALIGN_LIKE;
+        cfg.mfc_first = 'hfff8;
+        // The stream starts ahead of the image in frame 0, so the hunt takes it first,
+        // misses it one frame later and locks on frames 2 and 3.
+        cfg.start_pos = 10 * LANES + 300;
+        cfg.lock_delay = 1;
+      end
+
+      // DESIGN REVIEW
+      "los-midframe": begin
+        cfg.seed   = 131;
+        cfg.frames = 14;
+        cfg.add(IMP_LOS, 4, 200 * WORD, FRAME + FRAME / 2, 0,
+                "loss ending in the middle of frame 6");
+        cfg.add(IMP_LOS, 10, cw_pos(1016), 8 * CW, 0, "loss over rows 508 to 511");
+      end
+      "outer-burst": begin
+        cfg.seed = 132;
+        cfg.frames = 18;
+        rng = new(cfg.seed);
+        for (int unsigned f = 4; f < 16; f += 3) begin
+          int unsigned cw;
+          int unsigned rows;
+          int unsigned row;
+          cw   = rng.below(OUTER_CW);
+          rows = rng.range(4, 28);
+          row  = OUTER_ROWS * cw + rng.below(OUTER_ROWS - rows);
+          if (row == 0) row = 1;
+          cfg.add((f % 2 == 0) ? IMP_WRONG_SIGN : IMP_ERASURE, f, row_pos(row) + longint'(rng.below(
+                  ROW_LLRS)), longint'(rows) * ROW - ROW, 0, $sformatf("outer codeword %0d", cw));
+        end
+      end
+      "circulant-bursts": begin
+        cfg.seed   = 133;
+        cfg.frames = 26;
+        // Each burst inverts the codeword before c and ends on LLR 288c+32m-1, with c the
+        // first (c % 4 == 0) and the last (c % 4 == 3) codeword of an input word.
+        for (int unsigned m = 1; m <= 8; m++) begin
+          int unsigned frame;
+          int unsigned first_cw;
+          int unsigned last_cw;
+          frame = 2 + 2 * m;
+          first_cw = 4 * (8 + 16 * m);
+          last_cw = first_cw + 4 * 61 + 3;
+          cfg.add(IMP_WRONG_SIGN, frame, cw_pos(first_cw - 1), CW + longint'(32 * m), 1, $sformatf(
+                  "ends at 32x%0d of a first codeword", m));
+          cfg.add(IMP_WRONG_SIGN, frame, cw_pos(last_cw - 1), CW + longint'(32 * m), 1, $sformatf(
+                  "ends at 32x%0d of a last codeword", m));
+        end
+        // across a frame boundary into codeword 0, and a slip-back on a circulant boundary
+        cfg.add(IMP_WRONG_SIGN, 20, cw_pos(1023), CW + 32 * 5, 1, "across frames 20 and 21");
+        cfg.add(IMP_SLIP, 23, cw_pos(600) + 50, CW - 50 + 32 * 3, 1, "slip-back at 288c+96");
+      end
+
+      // SECOND REVIEW
+      "first-codeword-burst": begin
+        cfg.seed   = 141;
+        cfg.frames = 12;
+        cfg.add(IMP_WRONG_SIGN, 6, 0, CW, 1, "codeword 0 inverted");
+      end
+      "circulant-burst": begin
+        cfg.seed = 142;
+        cfg.frames = 12;
+        imp = cfg.add_list(IMP_POSITIONS, 6, 501, 1, "circulant 3 of codeword 501");
+        for (int unsigned offset = 0; offset < 32; offset++)
+        imp.offsets.push_back(info_line(info_index(3, offset)));
+      end
+      "start-field-burst": begin
+        cfg.seed   = 143;
+        cfg.frames = 12;
+        // A false stream start on frame 6 would leave frame 5's inverted row uncorrected.
+        cfg.add(IMP_WRONG_SIGN, 5, row_pos(300), ROW, 1, "row 300");
+        cfg.add(IMP_WRONG_SIGN, 6, longint'(info_line(HDR_START_COL)), longint'(START_W), 1,
+                "stream-start field");
+      end
+      "row-burst": begin
+        cfg.seed   = 144;
+        cfg.frames = 12;
+        cfg.add(IMP_WRONG_SIGN, 6, row_pos(250), ROW, 1, "row 250");
+      end
+
+      // REGISTERS
+      "counters": begin
+        cfg.seed   = 151;
+        cfg.frames = 8;
+      end
+
+      default: return null;
+    endcase
+
+    // the stream starts at a seeded lane and word unless the test placed it
+    if (cfg.start_pos == 0) begin
+      rng = new(cfg.seed * 31);
+      cfg.start_pos = 1 + rng.below(LINE_BITS - 1);
+    end
+    return cfg;
+  endfunction
+
+endpackage
