@@ -74,7 +74,9 @@ Ports
      - 1
      - interrupt, level, active high
 
-The transmit path is not built yet. Until it is, ``o_tx_tready`` and ``o_line_valid`` stay low.
+The transmit path takes one frame of payload per AXI4-Stream packet of 239 beats, in the payload bit order of `Payload output`_, and sends the encoded frame as 256 line words. A byte with ``i_tx_tkeep`` low is taken as zero. A packet that ends early is padded with zero payload bits and one that runs long is cut after beat 238, its later beats accepted and dropped, and both are counted as length errors. The status byte of the header is the ``TX_STATUS`` register in the cycle the packet's first beat is accepted. The multiframe counter starts at 0 and increments per frame. The line side stalls the path on ``i_line_ready`` low and the path waits for payload, so nothing is lost or repeated.
+
+While ``i_rst_n`` is low or ``TX_EN`` is clear, the transmit path is held in reset and ``o_tx_tready`` and ``o_line_valid`` are low in every such cycle. Every frame not fully sent is abandoned, the counter restarts at 0, and the next frame opens a stream (start field set, previous block taken as zero). The first beat after the path leaves reset is taken as the start of a packet, so a source that was in mid-packet must restart at a packet boundary.
 
 Frame format
 ------------

@@ -6,5 +6,6 @@
 -f rtl/window/window.f
 -f rtl/outer/outer.f
 -f rtl/out/out.f
+-f rtl/tx/tx.f
 -f rtl/regs/regs.f
 rtl/top/bfec_top.sv

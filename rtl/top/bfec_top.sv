@@ -6,7 +6,7 @@ module bfec_top
     input logic i_rst_n,
 
     // LLR input, no ready
-    input logic                  i_llr_valid,
+    input logic             i_llr_valid,
     input llr_t [LANES-1:0] i_llr,
 
     // RX AXI4-Stream master
@@ -45,10 +45,13 @@ module bfec_top
 );
 
   // CONFIGURATION
-  rx_cfg_t             rx_cfg;
-  logic                rx_rst_n;
-  logic                tx_en;
-  logic [STATUS_W-1:0] tx_status;
+  rx_cfg_t                rx_cfg;
+  logic                   rx_rst_n;
+  logic                   tx_en;
+  logic    [STATUS_W-1:0] tx_status;
+  logic                   tx_ev_frame;
+  logic                   tx_ev_len_short;
+  logic                   tx_ev_len_long;
 
   always_ff @(posedge i_clk) begin
     rx_rst_n <= i_rst_n && rx_cfg.rx_en;
@@ -248,18 +251,31 @@ module bfec_top
       .i_ro_ev_mfc_jump(ro_ev_mfc_jump),
       .i_ro_hdr_mfc(ro_hdr_mfc),
       .i_ro_hdr_status(ro_hdr_status),
-      .i_tx_ev_len_err(1'b0),
+      .i_tx_ev_len_err(tx_ev_len_short || tx_ev_len_long),
       .o_rx_cfg(rx_cfg),
       .o_tx_en(tx_en),
       .o_tx_status(tx_status),
       .o_irq(o_irq)
   );
 
-  // TRANSMIT PATH, NOT BUILT
-  // The ports stay idle: no payload is accepted and no line word is offered.
-  assign o_tx_tready = 1'b0;
-  assign o_line_valid = 1'b0;
-  assign o_line_bits = '0;
+  // TRANSMIT PATH
+  bfec_tx u_tx (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_tx_en(tx_en),
+      .i_tx_status(tx_status),
+      .i_tx_tvalid(i_tx_tvalid),
+      .o_tx_tready(o_tx_tready),
+      .i_tx_tdata(i_tx_tdata),
+      .i_tx_tkeep(i_tx_tkeep),
+      .i_tx_tlast(i_tx_tlast),
+      .o_line_valid(o_line_valid),
+      .i_line_ready(i_line_ready),
+      .o_line_bits(o_line_bits),
+      .o_ev_frame(tx_ev_frame),
+      .o_ev_len_short(tx_ev_len_short),
+      .o_ev_len_long(tx_ev_len_long)
+  );
 
   // ASSERTIONS
 `ifndef SYNTHESIS
