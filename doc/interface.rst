@@ -179,7 +179,7 @@ The framer counts, on every valid word, the mismatches between the hard decision
    * - LOCK
      - checks only the locked position. A normal hit clears the miss count. An inverted hit is a slip when the other three codewords of the frame's first word fail more than 48 of their 96 checks in the current polarity: the polarity toggles from that frame on and a slip is counted. Any other result is a miss, and ``N_LOSS`` consecutive misses return to HUNT
 
-A window that passes both tests (possible only for ``T`` of 64 or more) counts as a normal hit. The word whose check returns the machine to HUNT is not searched again, and the hunt resumes with the next valid word. A slip clears the miss count. An ``n_lock`` or ``n_loss`` of 0 acts as 1. The slip test takes the hard decisions of the LLRs as they would leave the framer in the current polarity, so an erased (zero) LLR reads as 0 in either polarity.
+A window that passes both tests (possible only for ``T`` of 64 or more) counts as a normal hit in HUNT, and as a hit of the recorded polarity in PRESYNC and LOCK. The word whose check returns the machine to HUNT is not searched again, and the hunt resumes with the next valid word. A slip clears the miss count. An ``n_lock`` or ``n_loss`` of 0 acts as 1. The slip test takes the hard decisions of the LLRs as they would leave the framer in the current polarity, so an erased (zero) LLR reads as 0 in either polarity.
 
 Frames are released only in LOCK, beginning with the frame whose alignment word completed the lock, and a frame that meets the ``N_LOSS``-th miss is not released. When lock is lost, the end of the stream is marked inside the receive path in the slot where that frame's first word would have left, so the last released frame is finished without a right neighbour. A released frame leaves the framer as 256 words, each the frame-aligned lanes ``o..1151`` of one valid word and ``0..o-1`` of the next. Under inverted polarity every LLR is negated, and -16 becomes +15. The slip test reads the parity checks of codewords 1, 2 and 3 because a burst over the alignment word does not invert them, while a real slip does.
 
@@ -232,7 +232,7 @@ Receive configuration
 
 With five-bit channel LLRs and three iterations a posterior stays within +-40, so thresholds above 40 would mark every bit unreliable and disable the veto.
 
-Note that AWGN at a pre-FEC BER of 1e-2 leaves about 4.7 of 32 checks unsatisfied on average, so the default ``n_burst`` of 8 also marks a few percent of AWGN codewords unreliable. That costs only the veto's protection on those bits.
+Note that AWGN at a pre-FEC BER of 1e-2 leaves about 4.6 of 32 checks unsatisfied on average, so the default ``n_burst`` of 8 also fires on AWGN. In the reference model at that BER, 14.9% of codewords reach 8 themselves and the neighbour rule marks 38.4% unreliable (1.8% and 5.3% at 5e-3). That costs the veto's protection on those bits, and the accuracy targets are met with it.
 
 .. include:: regs.rst
 
@@ -246,7 +246,7 @@ Every frame that the framer releases leaves as one AXI4-Stream packet of 239 bea
 - the corrected alignment word differs from ``ALIGN_WORD``, or
 - the frame is the first of a stream and an outer codeword of it needed more than two corrections.
 
-A frame with ``o_rx_tuser`` clear matches the transmitted payload. The receiver descrambles with the multiframe counter of the corrected header, or with the previous frame's counter plus one when codeword 0 could not be corrected.
+A frame with ``o_rx_tuser`` clear matches the transmitted payload. The receiver descrambles with the multiframe counter of the corrected header, or with the previous frame's counter plus one when codeword 0 could not be corrected. For the first frame after reset, which has no previous frame, the counter is taken from the received header as it stands.
 
 The consistency check requires that, after outer correction, every row code of the block has a zero syndrome. It is skipped for a block whose own set was never decoded (the first block of a stream, or a block whose header sets the stream-start flag), and then the last rule of the list above applies instead.
 

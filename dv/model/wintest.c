@@ -1,0 +1,166 @@
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "bfec_internal.h"
+#include "bfec_model.h"
+
+static long checks;
+static long failures;
+
+#define CHECK(cond, ...)                                    \
+    do {                                                    \
+        checks++;                                           \
+        if (!(cond)) {                                      \
+            failures++;                                     \
+            if (failures < 30) {                            \
+                printf("FAIL %s:%d: ", __FILE__, __LINE__); \
+                printf(__VA_ARGS__);                        \
+                printf("\n");                               \
+            }                                               \
+        }                                                   \
+    } while (0)
+
+#define BLOCKS 14
+
+static unsigned char sent[BLOCKS][BFEC_BLOCK_BITS];
+static unsigned char rel[BFEC_BLOCK_BITS];
+static unsigned char hard[BFEC_BLOCK_BITS];
+static bfec_window_t win;
+static bfec_rng_t rng;
+static long drained;
+static long residual;  /* wrong bits in drained blocks */
+
+static void on_drain(void *ctx, const unsigned char *bits, const uint64_t *syn, int chk_skip,
+                     const bfec_block_info_t *info)
+{
+    (void)ctx;
+    (void)syn;
+    (void)chk_skip;
+    long b = info->seq;
+    for (int n = 0; n < BFEC_BLOCK_BITS; n++)
+        residual += bits[n] != sent[b][n];
+    drained++;
+}
+
+static void make_blocks(void)
+{
+    static unsigned char payload[BFEC_PAYLOAD_BITS];
+    static unsigned char line[BFEC_LINE_BITS];
+    bfec_tx_reset();
+    for (int b = 0; b < BLOCKS; b++) {
+        for (int n = 0; n < BFEC_PAYLOAD_BITS; n++)
+            payload[n] = bfec_rng_next(&rng) & 1;
+        bfec_tx_frame(b, 0, b == 0, payload, sent[b], line);
+    }
+}
+
+static void push(int b, double ber)
+{
+    bfec_block_info_t info = {0, b, b == 0, 0};
+    memcpy(hard, sent[b], BFEC_BLOCK_BITS);
+    if (ber > 0)
+        for (int n = 0; n < BFEC_BLOCK_BITS; n++)
+            hard[n] ^= bfec_rng_uniform(&rng) < ber;
+    bfec_window_push(&win, hard, rel, b == 0, &info);
+}
+
+/* Random errors near the staircase threshold: the store must always match the stored bits. */
+static void test_stress(int exact, double ber)
+{
+    drained = 0;
+    residual = 0;
+    bfec_window_init(&win, on_drain, NULL);
+    win.exact = exact;
+    int worst = 0;
+    for (int b = 0; b < BLOCKS; b++) {
+        push(b, ber);
+        int bad = bfec_window_check(&win);
+        if (bad > worst)
+            worst = bad;
+    }
+    bfec_window_flush(&win);
+    printf("%s window at %.2e: flips %lld, fails %lld, stale %lld, replays %lld, unreplayed %lld, "
+           "refused %lld, %ld wrong bits left in %ld blocks\n",
+           exact ? "exact" : "idealized", ber, win.count.flips, win.count.fails, win.count.stale,
+           win.count.replays, win.count.unreplayed, win.count.refused, residual, drained);
+    CHECK(worst == 0, "syndrome store differs from the bits in %d codes", worst);
+    CHECK(win.count.overflow == 0, "%lld delta queue overflows", win.count.overflow);
+    CHECK(win.count.stale_unexpected == 0, "%lld stale decodes outside the second half",
+          win.count.stale_unexpected);
+    CHECK(drained == BLOCKS, "%ld blocks drained", drained);
+    if (!exact)
+        CHECK(win.count.stale == 0 && win.count.refused == 0, "idealized window has stale decodes");
+}
+
+/* Two decodes that both correct one shared bit at the half boundary: it flips once. */
+static void test_crossing(long j, int row, int col, int other_col, int expect_stale)
+{
+    drained = 0;
+    residual = 0;
+    bfec_window_init(&win, on_drain, NULL);
+    win.exact = 1;
+    for (int b = 0; b < j; b++)
+        push(b, 0);
+    bfec_window_inject(&win, j - 1, row, col);
+    bfec_window_inject(&win, j - 1, row, other_col);
+    CHECK(bfec_window_check(&win) == 0, "injection left the store inconsistent");
+    push((int)j, 0);
+    printf("crossing at B(%ld)[%d][%d], pass %ld: flips %lld, stale %lld\n", j - 1, row, col, j,
+           win.count.flips, win.count.stale);
+    CHECK(win.count.flips == 2, "pass %ld: %lld flips for two errors", j, win.count.flips);
+    CHECK(win.count.stale == expect_stale, "pass %ld: %lld stale decodes, expected %d", j,
+          win.count.stale, expect_stale);
+    CHECK(bfec_window_check(&win) == 0, "pass %ld left the store inconsistent", j);
+    for (int b = (int)j + 1; b < BLOCKS; b++)
+        push(b, 0);
+    bfec_window_flush(&win);
+    CHECK(residual == 0 && win.count.flips == 2, "crossing: %ld wrong bits left, %lld flips",
+          residual, win.count.flips);
+}
+
+/* A reliable bit vetoes the whole decode. */
+static void test_veto(void)
+{
+    drained = 0;
+    residual = 0;
+    bfec_window_init(&win, on_drain, NULL);
+    win.exact = 1;
+    for (int b = 0; b < 6; b++)
+        push(b, 0);
+    bfec_window_inject(&win, 5, 40, 100);
+    bfec_window_inject(&win, 5, 40, 200);
+    win.rel[5 % WIN_SLOTS][BFEC_COLS * 40 + 100] = 1;
+    push(6, 0);
+    for (int b = 7; b < BLOCKS; b++)
+        push(b, 0);
+    bfec_window_flush(&win);
+    printf("veto: flips %lld, vetoes %lld, wrong bits left %ld\n", win.count.flips, win.count.vetoes,
+           residual);
+    CHECK(win.count.vetoes > 0, "no veto on a reliable bit");
+    CHECK(residual == 1, "veto: %ld wrong bits left, expected the reliable one only", residual);
+}
+
+int main(void)
+{
+    bfec_rng_seed(&rng, 17);
+    make_blocks();
+
+    test_stress(0, 4.5e-3);
+    test_stress(1, 4.5e-3);
+    test_stress(1, 5.5e-3);
+
+    /* even pass: (j, 511) in the first half and (j-1, 0) in the second share B(j-1)[0][511] */
+    test_crossing(6, 0, 511, 260, 1);
+    /* odd pass: (j-1, 511) in the first half and (j, 0) and (j, 100) in the second */
+    test_crossing(7, 511, 0, 100, 2);
+    test_veto();
+
+    printf("%ld checks, %ld failed\n", checks, failures);
+    if (failures || checks == 0) {
+        printf("TEST FAILED\n");
+        return 1;
+    }
+    printf("TEST PASSED\n");
+    return 0;
+}
