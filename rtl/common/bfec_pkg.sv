@@ -70,7 +70,7 @@ package bfec_pkg;
   localparam int unsigned TILES = ROWS / TILE;
   localparam int unsigned TILE_W = $clog2(TILES);
   localparam int unsigned BLOCK_SLOTS = 7;
-  localparam int unsigned SYN_SLOTS = 6;
+  localparam int unsigned SYN_SLOTS = 7;
   localparam int unsigned WINDOW_BLOCKS = 5;
   localparam int unsigned DECODERS = 10;
   localparam int unsigned CODES_PER_SET_CYCLE = 5;

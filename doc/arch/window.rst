@@ -1,0 +1,315 @@
+Staircase window
+================
+
+``bfec_sc_window`` holds the newest staircase blocks, keeps the syndromes of their component codes, runs one decoding pass per block with ten ``bfec_bch_dec`` decoders, applies each correction to the stored bits and to the syndromes of both crossing codes, and drains every block once it is final. The pipeline never stalls. Which decodes commit depends only on the pass, the stored data and the rules below, never on gaps in the input, so the reference model can follow it cycle by cycle.
+
+Codes, blocks and sets are those of the interface specification, section "Staircase code". Code ``(i, r)`` has position ``p`` at ``B(i-1)[p][r]`` for ``p < 512`` and at ``B(i)[r][p-512]`` otherwise, and ``h(p)`` is the syndrome column ``{S5, S3, S1}`` of position ``p``.
+
+Files
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``bfec_sc_win_pkg.sv``
+     - constants, pipeline records, ``h`` tables for crossing deltas
+   * - ``bfec_sc_window.sv``
+     - block indices, pass launch, absent passes, the ten decoders, wiring
+   * - ``bfec_sc_win_sched.sv``
+     - issue order, stripe events, replay list
+   * - ``bfec_sc_win_syn.sv``
+     - syndrome store, decoder read buses, handoff writes
+   * - ``bfec_sc_win_rec.sv``
+     - stripe records of decoder results, reliability lookup, veto
+   * - ``bfec_sc_win_commit.sv``
+     - deltas, queue room, stale rule, commit decision, events
+   * - ``bfec_sc_win_track.sv``
+     - stale bits of the codes in flight
+   * - ``bfec_sc_win_dq.sv``
+     - merging delta queues, one per syndrome bank
+   * - ``bfec_sc_win_flip.sv``
+     - flip masks of a stripe
+   * - ``bfec_sc_win_mem.sv``
+     - 224 block-memory macros and their access schedule
+   * - ``bfec_sc_win_drain.sv``
+     - drain of final blocks with their row-code syndromes
+
+Storage
+-------
+
+Block ``b`` lives in slot ``b mod 7``. A slot is 32 ``fakeram7_64x256`` macros behind ``bfec_ram_sp``, one per bank. Tile ``(R, C)`` is in bank ``(R + C) mod 32`` at address ``R`` for the data plane and ``32 + R`` for the reliability plane, so a tile row or a tile column touches every bank once. One slot is being filled, five are in the window and one is being drained.
+
+The syndrome store holds seven sets of 512 x 33 bits in flops, set ``i`` in slot ``i mod 7``, banked 32 ways (code ``r`` is entry ``r div 32`` of bank ``r mod 32``). Seven slots are needed, not six: the drain of block ``j-4`` reads set ``j-4`` during the 256 cycles after pass ``j``, while set ``j+2`` already receives the column syndromes of block ``j+1``. Every entry has a valid flag and reads as zero while the flag is clear. The drain clears the flags of each pair it reads, which releases the slot code by code.
+
+Each bank of each slot has one read port and two write ports:
+
+- the delta port, written by the oldest entry of the bank's delta queue,
+- the handoff port, written by a column-syndrome group or a row syndrome.
+
+When both ports write one entry in a cycle, the entry takes the XOR of both. Column groups have priority on the handoff port. A row syndrome that meets a group of the same slot and bank waits in a one-entry register of its bank and is written when the port is free. This happens only in the 16 cycles of a column transfer, and a bank receives a row at most every 16 cycles, so one entry is enough. The handoff never uses the delta port, so queue occupancy, and with it every refusal and stale decision, is independent of input timing.
+
+Row syndromes of the filling block ``f`` go into set ``f``. The column transfer that starts in the cycle of ``i_blk_done`` of block ``f`` goes into set ``f+1``.
+
+Blocks, sets and passes
+-----------------------
+
+Indices are assigned from 0 after reset, one per ``i_blk_start`` in the cycle it is presented, and one per absent pass. When ``i_blk_done`` and ``i_blk_start`` come in the same cycle, the done belongs to the older block. Set ``i`` is valid when indices ``i-1`` and ``i`` both hold a present block and block ``i`` has neither ``sos`` nor ``start_flag``.
+
+Pass ``j`` of a present block starts at cycle ``S = T + 2``, where ``T`` is the cycle in which ``i_blk_done`` of block ``j`` is presented, but not before 256 cycles after the previous pass start. Below, ``τ`` is the cycle relative to ``S``. Pass ``j`` decodes the valid sets among ``j-3 .. j``.
+
+Issue order
+-----------
+
+Decoders 0 to 4 form lane 0 and decoders 5 to 9 form lane 1. Each lane has a stream of codes, five per cycle: stream code ``k`` issues at ``τ = floor(k/5)`` on decoder ``5l + (k mod 5)``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stream codes ``k``
+     - Half
+     - Lane 0
+     - Lane 1
+     - Code index
+   * - 0 .. 511
+     - first
+     - lower even set
+     - higher even set
+     - ``k``
+   * - 512 .. 1023
+     - second
+     - lower odd set
+     - higher odd set
+     - ``k - 512``
+   * - 1024 ..
+     - replay
+     - set ``j-3``
+     - idle
+     - see Replays
+
+For even ``j`` the first half decodes sets ``j-2`` and ``j`` and the second ``j-3`` and ``j-1``. For odd ``j`` the first half decodes ``j-3`` and ``j-1`` and the second ``j-2`` and ``j``. A code of an invalid set is not issued and its decoder idles. At ``τ = 102`` each lane issues codes 510 and 511 of the first half and codes 0, 1 and 2 of the second.
+
+Stripe ``q`` of a lane is stream codes ``16q .. 16q+15``. It is stripe ``q mod 32`` of its set, or a replayed stripe for ``q >= 64``. Its last code issues at ``e(q) = 3q + 3 + floor(q/5)``.
+
+Pipeline timing
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Cycle
+   * - syndrome read of a code issued at ``t``
+     - ``t``
+   * - decoder input
+     - ``t + 2``
+   * - decoder result
+     - ``t + 14``
+   * - reliability-plane read of stripe ``q``
+     - ``e(q) + 14``
+   * - reliability lookup of every code of stripe ``q``
+     - ``e(q) + 15``
+   * - commit decision ``c``
+     - ``t + 21``
+   * - queue update with the deltas of decision ``c``
+     - end of ``c + 1``
+   * - data-plane read of stripe ``q``
+     - ``e(q+2) + 15``
+   * - data-plane write of stripe ``q``
+     - ``e(q+2) + 16``
+
+The decoder latency from syndrome read to commit decision is L = 21 cycles. A read at cycle ``t`` sees every store write made up to the end of cycle ``t-1``.
+
+Memory schedule
+~~~~~~~~~~~~~~~
+
+Each stripe event opens a window of three cycles at ``e(w) + 14``: the reliability plane of stripe ``w`` is read, then the data plane of the tiles that stripe ``w-2`` flips is read and written back with the flips XORed in. Since ``e(w+1) - e(w)`` is 3 or 4, windows never overlap and a bank sees at most three accesses per window. The data write of a stripe precedes the next stripe's data read, which covers the tiles shared at the half boundary: tile ``(0, 31)`` of ``B(j-1)``, for example, is written by stripe 31 of set ``j`` and then by stripe 0 of set ``j-1`` one window later. The reliability plane is never written by the window, and its lookup uses the macro outputs in the cycle after the read.
+
+Commit rule
+-----------
+
+A decode is a candidate when the decoder succeeded with at least one position and no flipped bit is reliable. A reliable flipped bit vetoes the decode. The veto is applied here, in the commit pipeline, where the stripe's reliability read lands, and not in the decoder. A candidate commits unless it is stale or refused.
+
+A committing decode of code ``(i, r)`` whose read syndrome was ``S`` produces these deltas:
+
+- own delta ``S`` into code ``(i, r)``,
+- ``h(512 + r)`` into code ``(i-1, p)`` for each position ``p < 512``,
+- ``h(r)`` into code ``(i+1, p-512)`` for each position ``p >= 512``.
+
+The own delta is the syndrome the decode read, which equals the XOR of ``h(p)`` over its positions whenever the decoder succeeds. Since the decode is not stale, the code's syndrome becomes zero.
+
+Stale rule
+~~~~~~~~~~
+
+A delta is decided at the commit decision ``g`` of the decode that makes it and written at the cycle ``w`` in which its queue entry is written (``w >= g + 2``). A decode of code ``X`` read at ``r`` and decided at ``c`` is stale when some delta for ``X`` has ``g < c`` and ``w >= r``, or has ``g = c`` and comes from a decode earlier in the commit order. A stale decode commits nothing and is counted as stale, whatever its result.
+
+The commit order within a cycle is first-half codes before second-half codes, then decoder index. Only ``τ = 123``, the decision of the codes issued at ``τ = 102``, holds both halves. For example, ``(j, 511)`` and ``(j-1, 0)`` share bit ``B(j-1)[0][511]`` and are decided together there for even ``j``: ``(j, 511)`` commits first and stales ``(j-1, 0)``. Within one half no decode can stale another of the same cycle, because the sets of a half share no block.
+
+Delta queues
+~~~~~~~~~~~~
+
+Each of the 32 syndrome banks has a queue of four entries (slot, entry, 33-bit value). At the end of every cycle the oldest entry is XORed into the store. Then the deltas decided in the cycle before are added in this order: own delta of lane 0, own delta of lane 1, then the crossing targets of the bank in the order of their first delta among all candidates of that decision (deltas ordered by decoder, then by position). A delta whose target already has an entry, other than the one just written, is XORed into it, otherwise it takes a new entry at the tail. All deltas for one code therefore share one entry and one write.
+
+Refusal, evaluated at each decision ``c``:
+
+- ``room(b) = 4 - n(b) - a(b)``, where ``n(b)`` is the number of entries in bank ``b`` at the start of ``c`` and ``a(b)`` the number of inputs (own deltas and crossing targets, before merging) that decision ``c-1`` adds to bank ``b`` at the end of ``c``,
+- for candidate ``d`` in decoder order, ``x(d, b)`` is the number of distinct crossing targets in bank ``b`` among the crossing deltas of candidates ``0 .. d``, and ``u(d, b)`` is ``x(d, b)`` plus the number of candidates among ``0 .. d`` whose own delta is in bank ``b``,
+- candidate ``d`` is refused when some bank ``b`` that receives one of its deltas has ``u(d, b) > room(b)`` or ``x(d, b) > 3``.
+
+Stale and refused candidates count in ``x`` and ``u``. A refused decode is refused whole and counted. Taking the candidates in order means that the first candidate of a cycle always fits a bank with four free entries. An unordered rule (refuse every candidate touching a full bank) was tried first and let two decodes of one cycle, with three crossing targets in one bank, refuse each other in every pass.
+
+Replays
+-------
+
+Stale decodes only occur in the second half, when their read precedes the last first-half deltas being written. A stale code of a set that the next pass decodes again waits for it. For even ``j`` the second half holds set ``j-3``, which retires after this pass, and its stale codes are replayed on lane 0 after stream code 1023.
+
+The replay list holds the stale codes of set ``j-3`` decided before ``τ = 190``. Replay stripe ``u`` is lane-0 stream stripe ``q = 64 + u`` and takes the ``u``-th stripe of set ``j-3``, in ascending order, that holds such a code. Only the stale codes of that stripe issue, and the other slots of the stripe idle. A replay stripe issues only if ``q <= 69`` (``e(q) <= 223``), which keeps the pass within 250 cycles. Each stale code of set ``j-3`` that is not replayed, including one decided at ``τ >= 190``, gives one pulse of ``o_ev_unreplayed``. The last first-half deltas are written by ``τ = 128``, so a stale code is read by then and decided by ``τ = 149``.
+
+Pass length
+-----------
+
+A pass is busy up to ``τ = e(q_last) + 26``, where ``q_last`` is 63 or the last replay stripe: the last decision is at ``e + 21``, its queue entries are written by ``e + 26`` and the last data write is at ``e(q_last + 2) + 16``. Without replays a pass takes 231 cycles. Six replay stripes bring it to 250.
+
+Drain
+-----
+
+Block ``j-4`` is final after pass ``j``. Its drain starts at ``τ = 250`` of pass ``j``: tile row ``R`` is read at ``τ = 250 + 8R``, and row pair ``p`` (rows ``2p`` and ``2p+1``) leaves at ``τ = 253 + p`` with the syndromes of codes ``(j-4, 2p)`` and ``(j-4, 2p+1)``, which are read and released at ``τ = 252 + p``. ``chk_skip`` is set when set ``j-4`` is not valid. At full rate passes start every 256 cycles and drained blocks follow each other without an idle cycle. An absent block is not drained, but its syndrome slot is released on the same schedule.
+
+The column transfer into set ``j+3``, which reuses the slot of set ``j-4``, begins no earlier than ``τ = 510`` of pass ``j`` and writes codes ``32g`` to ``32g+31`` in its cycle ``g``. The drain has released those codes at least 18 cycles earlier.
+
+Streams and absent blocks
+-------------------------
+
+After ``i_eos``, and until the next ``i_blk_start``, the window runs passes with an absent newest block so that held blocks slide out. An absent pass starts at ``S`` when, in cycle ``S-1``, an ``i_eos`` has been seen after the last ``i_blk_start``, no ``i_blk_start`` is presented, no pass is running or waiting, one of the four newest indices holds a present block, and ``S`` is at least 256 cycles after the previous pass start. The absent index is assigned in cycle ``S-1``. Its set and the next set are invalid. A new stream's first block simply takes the next index, and its set is invalid because of ``sos``.
+
+Events
+------
+
+Event ports count the decisions made one cycle earlier.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Meaning
+   * - ``o_ev_flips``
+     - bits flipped by committing decodes
+   * - ``o_ev_veto``
+     - vetoed decodes that were not stale
+   * - ``o_ev_stale``
+     - stale decodes
+   * - ``o_ev_refused``
+     - refused candidates that were not stale
+   * - ``o_ev_unreplayed``
+     - one pulse per stale code of the retiring set that was not replayed
+
+Assertions and proof
+--------------------
+
+The tracker's properties are concurrent assertions in the RTL:
+
+- every delta of a committing decode has a queue input, and no queue input carries a delta of a decode that did not commit (``a_no_partial_commit``, ``a_refused_whole``),
+- no stale decode commits, and no decode commits while a delta for its code is queued (``a_no_stale_commit``, ``a_commit_not_queued``),
+- a queue never overflows and keeps its entries contiguous (``a_no_overflow``, ``a_contiguous``),
+- every flip write goes to the tile read in the cycle before, and no macro takes two accesses in a cycle (``a_flip_on_read_tile``, ``a_one_access``).
+
+``make formal-window`` proves the lost-update freedom of a delta queue with SymbiYosys (``abc pdr``, unbounded): with four target codes and the room condition that the commit stage guarantees, the store plus the pending entries always equals the XOR of every delta pushed, each target has at most one entry, and the queue never overflows. Values are restricted to one bit, which stands for all 33 because the queue never looks at them. The same harness runs in the simulator with random deltas (``test-window-dqprops``).
+
+Verification
+------------
+
+The bench ``dv/units/window/tb_window.sv`` builds blocks with the reference model's ``bfec_sc_encode`` over random information, injects errors, and drives the handoff contract with full-rate timing (optionally with gaps between row pairs). Row and column syndromes come from ``bfec_sc_syndrome``. Every drained block is compared with the expected block, the drained row-code syndromes are recomputed from the drained data of this and the previous block, and no reliable bit may differ from its received value.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - What it shows
+   * - ``clean``
+     - noise-free blocks: no flip at all
+   * - ``correct``
+     - 300 random errors per block, at most three per code: all corrected
+   * - ``fullrate``
+     - twelve blocks back to back: no idle cycle between drained blocks
+   * - ``stall``
+     - a 4 x 4 square stays uncorrected and nothing else is flipped
+   * - ``veto``
+     - 40 reliable errors are never corrected and are counted as vetoes
+   * - ``burst``
+     - one wrong row: 512 corrections whose crossing deltas all hit one code, none refused
+   * - ``shared``
+     - ``(4, 511)`` and ``(3, 0)`` in the same decision cycle, and an in-flight pair, each flipping their shared bit once
+   * - ``tiles``
+     - tile ``(0, 31)`` of ``B(3)`` written by stripe 31 of set 4 and stripe 0 of set 3
+   * - ``storm``
+     - tracker forced stale for ``τ = 120 .. 160``: six stripes replayed, 97 codes unreplayed, pass of 250 cycles
+   * - ``streams``
+     - two streams with absent passes between them and a start flag: every block drained once, in order
+   * - ``gaps``
+     - the same stream with and without 30 % input gaps: identical events and drains
+
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - decoder latency L (read to decision)
+     - 21 cycles
+   * - pass without replays
+     - 231 cycles
+   * - pass with six replay stripes (storm case)
+     - 250 cycles
+   * - flops, window with its ten decoders
+     - about 176,000, of which 125,680 in the syndrome store
+
+Each module was synthesized alone at the slow corner with RVT cells, a 2,083 ps clock and 400 ps of input and output delay, and each meets the clock on the layout estimate. A run of the whole window was stopped after 30 minutes in word-level optimization, so the figures below are per module and no path across modules has been timed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Cells
+     - Flops
+     - Slack (ps)
+   * - ``bfec_sc_win_syn``
+     - 667,116
+     - 125,680
+     - 4
+   * - ``bfec_sc_win_mem`` (224 macros)
+     - 511,950
+     - 15
+     - 36
+   * - ``bfec_sc_win_commit``
+     - 340,879
+     - 13,877
+     - 48
+   * - ``bfec_sc_win_track``
+     - 148,547
+     - 2,048
+     - 8
+   * - ``bfec_sc_win_rec``
+     - 146,295
+     - 9,324
+     - 13
+   * - ``bfec_sc_win_dq``
+     - 128,347
+     - 5,248
+     - 1
+   * - ``bfec_sc_win_drain``
+     - 76,629
+     - 9,336
+     - 58
+   * - ``bfec_sc_win_sched``
+     - 6,141
+     - 641
+     - 21
+   * - ``bfec_bch_dec`` (each of ten)
+     - 17,524
+     - 576
+     - 1
+
+The top level adds the 12-stage syndrome delay beside the decoders (3,960 flops) and the index and launch state.

@@ -1,0 +1,19 @@
+[tasks]
+prove
+
+[options]
+prove: mode prove
+
+[engines]
+prove: abc pdr
+
+[script]
+read_slang -DSYNTHESIS bfec_pkg.sv bfec_gf_pkg.sv bfec_sc_win_pkg.sv bfec_sc_win_dq.sv dq_props.sv --top dq_props
+prep -top dq_props
+
+[files]
+rtl/common/bfec_pkg.sv
+rtl/common/bfec_gf_pkg.sv
+rtl/window/bfec_sc_win_pkg.sv
+rtl/window/bfec_sc_win_dq.sv
+dv/formal/window/dq_props.sv

@@ -1,0 +1,718 @@
+// Testbench of the staircase window with its ten component decoders.
+module tb_window;
+  import bfec_pkg::*;
+
+  import "DPI-C" function void bfec_sc_encode(
+    input byte unsigned prev [ROWS*COLS],
+    inout byte unsigned block[ROWS*COLS]
+  );
+  import "DPI-C" function void tbw_block_syndromes(
+    input byte unsigned block[ROWS*COLS],
+    output longint row_syn[ROWS],
+    output longint col_syn[COLS]
+  );
+  import "DPI-C" function int tbw_row_code_mismatches(
+    input byte unsigned prev[ROWS*COLS],
+    input byte unsigned cur[ROWS*COLS],
+    input longint got[ROWS]
+  );
+  import "DPI-C" function int tbw_reliable_flips(
+    input byte unsigned got[ROWS*COLS],
+    input byte unsigned rx [ROWS*COLS],
+    input byte unsigned rel[ROWS*COLS]
+  );
+  import "DPI-C" function int tbw_block_diff(
+    input byte unsigned a[ROWS*COLS],
+    input byte unsigned b[ROWS*COLS],
+    output int first
+  );
+
+  localparam int unsigned BLOCK_BITS = ROWS * COLS;
+  localparam int unsigned MAX_BLOCKS = 24;
+  localparam longint WATCHDOG_CYCLES = 40_000;
+
+  // CLOCK, RESET AND DUT
+  logic i_clk = 1'b0;
+  logic i_rst_n = 1'b0;
+  logic i_blk_start;
+  blk_info_t i_blk_info;
+  logic i_blk_done;
+  logic i_eos;
+  logic i_tile_valid;
+  tile_wr_t i_tile;
+  logic [ROWS_PER_CYCLE-1:0] i_rsyn_valid;
+  row_syn_t [ROWS_PER_CYCLE-1:0] i_rsyn;
+  logic i_csyn_valid;
+  col_syn_t i_csyn;
+  logic o_drain_valid;
+  drain_t o_drain;
+  logic [$clog2(DECODERS*SC_T+1)-1:0] o_ev_flips;
+  logic [$clog2(DECODERS+1)-1:0] o_ev_veto;
+  logic [$clog2(DECODERS+1)-1:0] o_ev_stale;
+  logic [$clog2(DECODERS+1)-1:0] o_ev_refused;
+  logic o_ev_unreplayed;
+
+  always #1 i_clk = ~i_clk;
+
+  bfec_sc_window u_dut (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_blk_start    (i_blk_start),
+      .i_blk_info     (i_blk_info),
+      .i_blk_done     (i_blk_done),
+      .i_eos          (i_eos),
+      .i_tile_valid   (i_tile_valid),
+      .i_tile         (i_tile),
+      .i_rsyn_valid   (i_rsyn_valid),
+      .i_rsyn         (i_rsyn),
+      .i_csyn_valid   (i_csyn_valid),
+      .i_csyn         (i_csyn),
+      .o_drain_valid  (o_drain_valid),
+      .o_drain        (o_drain),
+      .o_ev_flips     (o_ev_flips),
+      .o_ev_veto      (o_ev_veto),
+      .o_ev_stale     (o_ev_stale),
+      .o_ev_refused   (o_ev_refused),
+      .o_ev_unreplayed(o_ev_unreplayed)
+  );
+
+  // BLOCKS
+  // tx: transmitted bits, rx: bits as received, rel: reliability, want: expected drain.
+  byte unsigned tx[MAX_BLOCKS][BLOCK_BITS];
+  byte unsigned rx[MAX_BLOCKS][BLOCK_BITS];
+  byte unsigned rel[MAX_BLOCKS][BLOCK_BITS];
+  byte unsigned want[MAX_BLOCKS][BLOCK_BITS];
+  syn_t row_syn[MAX_BLOCKS][ROWS];
+  syn_t col_syn[MAX_BLOCKS][COLS];
+  bit blk_sos[MAX_BLOCKS];
+  bit blk_flag[MAX_BLOCKS];
+  bit blk_chk_skip[MAX_BLOCKS];
+  int unsigned nblocks;
+  int unsigned code_errors[MAX_BLOCKS+1][ROWS];  // injected errors per code (set, code)
+
+  byte unsigned zero_block[BLOCK_BITS];
+  byte unsigned work[BLOCK_BITS];
+
+  function automatic int unsigned bit_index(int unsigned r, int unsigned c);
+    return COLS * r + c;
+  endfunction
+
+  // New block b of a stream; the first block of a stream has an all-zero predecessor.
+  task automatic make_block(int unsigned b, bit sos, bit flag);
+    for (int unsigned r = 0; r < ROWS; r++) begin
+      for (int unsigned c = 0; c < COLS; c++) begin
+        work[bit_index(r, c)] = c < INFO_COLS ? byte'($urandom_range(1)) : 8'd0;
+      end
+    end
+    if (sos || flag || b == 0) bfec_sc_encode(zero_block, work);
+    else bfec_sc_encode(tx[b-1], work);
+    tx[b]   = work;
+    rx[b]   = work;
+    want[b] = work;
+    for (int unsigned i = 0; i < BLOCK_BITS; i++) rel[b][i] = 8'd1;
+    blk_sos[b] = sos;
+    blk_flag[b] = flag;
+    blk_chk_skip[b] = sos || flag || b == 0;
+    for (int unsigned r = 0; r < ROWS; r++) code_errors[b+1][r] = 0;
+  endtask
+
+  // Flip a received bit; unreliable unless told otherwise.
+  task automatic inject(int unsigned b, int unsigned r, int unsigned c, bit reliable = 1'b0);
+    rx[b][bit_index(r, c)] ^= 8'd1;
+    rel[b][bit_index(r, c)] = reliable;
+    code_errors[b][r]++;
+    code_errors[b+1][c]++;
+  endtask
+
+  // Random errors keeping every code at three or fewer.
+  task automatic inject_random(int unsigned b, int unsigned count);
+    int unsigned done_count;
+    done_count = 0;
+    while (done_count < count) begin
+      int unsigned r;
+      int unsigned c;
+      r = $urandom_range(ROWS - 1);
+      c = $urandom_range(COLS - 1);
+      if (rx[b][bit_index(
+              r, c
+          )] == tx[b][bit_index(
+              r, c
+          )] && code_errors[b][r] < 3 && code_errors[b+1][c] < 3) begin
+        inject(b, r, c);
+        done_count++;
+      end
+    end
+  endtask
+
+  task automatic compute_syndromes(int unsigned b);
+    longint rs[ROWS];
+    longint cs[COLS];
+    tbw_block_syndromes(rx[b], rs, cs);
+    for (int unsigned r = 0; r < ROWS; r++) row_syn[b][r] = syn_t'(rs[r]);
+    for (int unsigned c = 0; c < COLS; c++) col_syn[b][c] = syn_t'(cs[c]);
+  endtask
+
+  // INPUT SCHEDULE
+  // Handoff timing: start one cycle before row pair 0, tile row R as data then reliability
+  // with row pairs 8R+6 and 8R+7, done with the last row pair, 16 column groups from done.
+  typedef enum int {
+    EV_NONE,
+    EV_START,
+    EV_EOS,
+    EV_RESET
+  } ev_kind_e;
+
+  typedef struct {
+    int unsigned block;
+    int gap_percent;  // idle cycles between row pairs
+    int idle_after;  // idle cycles before the next stream item
+    ev_kind_e kind;
+  } item_t;
+
+  item_t items[$];
+  longint cycle = 0;
+
+  logic [BANKS-1:0][TILE_BITS-1:0] tile_data;
+
+  task automatic tile_row(int unsigned b, int unsigned R, bit plane);
+    for (int unsigned k = 0; k < BANKS; k++) begin
+      int unsigned C;
+      C = (k + BANKS - R) % BANKS;
+      for (int unsigned y = 0; y < TILE; y++) begin
+        for (int unsigned x = 0; x < TILE; x++) begin
+          int unsigned i;
+          i = bit_index(TILE * R + y, TILE * C + x);
+          tile_data[k][TILE*y+x] = plane ? rel[b][i][0] : rx[b][i][0];
+        end
+      end
+    end
+  endtask
+
+  task automatic idle_inputs();
+    i_blk_start <= 1'b0;
+    i_blk_done <= 1'b0;
+    i_eos <= 1'b0;
+    i_tile_valid <= 1'b0;
+    i_rsyn_valid <= '0;
+  endtask
+
+  int csyn_block = -1;
+  int csyn_group = 16;
+
+  // One clock edge of the driver, with the column transfer running beside everything else.
+  task automatic step();
+    if (csyn_group < 16) begin
+      i_csyn_valid <= 1'b1;
+      i_csyn.group <= 4'(csyn_group);
+      for (int unsigned k = 0; k < BANKS; k++)
+      i_csyn.syn[k] <= col_syn[csyn_block][BANKS*csyn_group+k];
+      csyn_group++;
+    end else begin
+      i_csyn_valid <= 1'b0;
+    end
+    @(posedge i_clk);
+    idle_inputs();
+  endtask
+
+  task automatic drive_block(int unsigned b, int gap_percent);
+    i_blk_start <= 1'b1;
+    i_blk_info.sos <= blk_sos[b];
+    i_blk_info.start_flag <= blk_flag[b];
+    step();
+    for (int unsigned t = 0; t < ROWS / 2; t++) begin
+      while (gap_percent > 0 && $urandom_range(99) < gap_percent) step();
+      i_rsyn_valid <= 2'b11;
+      for (int unsigned w = 0; w < 2; w++) begin
+        i_rsyn[w].row <= ROW_W'(2 * t + w);
+        i_rsyn[w].syn <= row_syn[b][2*t+w];
+      end
+      if (t % 8 >= 6) begin
+        tile_row(b, t / 8, t % 8 == 7);
+        i_tile_valid <= 1'b1;
+        i_tile.rel <= t % 8 == 7;
+        i_tile.tile_row <= TILE_W'(t / 8);
+        i_tile.bank <= tile_data;
+      end
+      if (t == ROWS / 2 - 1) begin
+        i_blk_done <= 1'b1;
+        csyn_block = b;
+        csyn_group = 0;
+      end
+      // The next block may start in the done cycle, as the handoff does at full rate.
+      if (t == ROWS / 2 - 1 && items.size() != 0 && items[0].kind == EV_START
+          && items[0].gap_percent == 0 && gap_percent == 0) begin
+        break;
+      end
+      step();
+    end
+  endtask
+
+  task automatic run_items();
+    while (items.size() != 0) begin
+      item_t it;
+      it = items.pop_front();
+      if (it.kind == EV_START) begin
+        drive_block(it.block, it.gap_percent);
+        if (!(items.size() != 0 && items[0].kind == EV_START && items[0].gap_percent == 0
+              && it.gap_percent == 0)) begin
+          step();
+        end
+      end else if (it.kind == EV_EOS) begin
+        while (csyn_group < 16) step();
+        i_eos <= 1'b1;
+        step();
+      end else if (it.kind == EV_RESET) begin
+        // Reset in mid-traffic: the column transfer, a pass and a drain are running.
+        i_rst_n <= 1'b0;
+        csyn_group = 16;
+        repeat (4) step();
+        i_rst_n <= 1'b1;
+        step();
+      end
+      repeat (it.idle_after) step();
+    end
+  endtask
+
+  // MONITOR
+  int unsigned drained;
+  int unsigned expect_order[$];
+  int unsigned checks = 0;
+  int unsigned errors = 0;
+  int unsigned cur_pair;
+  byte unsigned got[BLOCK_BITS];
+  byte unsigned prev_got[BLOCK_BITS];
+  longint last_drain_cycle = -1;
+  int unsigned drain_gaps = 0;
+  longint ev_flips = 0;
+  longint ev_veto = 0;
+  longint ev_stale = 0;
+  longint ev_refused = 0;
+  longint ev_unreplayed = 0;
+  int unsigned pass_len_max = 0;
+  int unsigned pass_count = 0;
+  int unsigned pass_cur = 0;
+  longint got_syn[ROWS];
+  bit got_chk_skip;
+
+  task automatic fail(string msg);
+    errors++;
+    $error("%s", msg);
+  endtask
+
+  task automatic check_block(int unsigned b);
+    int diff;
+    int first_bad;
+    diff = tbw_block_diff(got, want[b], first_bad);
+    checks++;
+    if (diff != 0) begin
+      for (int unsigned i = 0, shown = 0; i < BLOCK_BITS && shown < 12; i++) begin
+        if (got[i] != want[b][i]) begin
+          $display("  block %0d row %0d col %0d: got %0d want %0d received %0d", b, i / COLS,
+                   i % COLS, got[i], want[b][i], rx[b][i]);
+          shown++;
+        end
+      end
+      fail($sformatf(
+           "block %0d: %0d bits differ from the expected drain, first row %0d col %0d",
+           b,
+           diff,
+           first_bad / COLS,
+           first_bad % COLS
+           ));
+    end
+    checks++;
+    if (tbw_reliable_flips(got, rx[b], rel[b]) != 0)
+      fail($sformatf("block %0d: reliable bits flipped", b));
+    checks++;
+    if (got_chk_skip != blk_chk_skip[b])
+      fail($sformatf("block %0d: chk_skip %0b", b, got_chk_skip));
+    if (!blk_chk_skip[b]) begin
+      int bad_syn;
+      bad_syn = tbw_row_code_mismatches(prev_got, got, got_syn);
+      checks++;
+      if (bad_syn != 0) fail($sformatf("block %0d: %0d row-code syndromes wrong", b, bad_syn));
+    end
+  endtask
+
+  always @(posedge i_clk) begin
+    if (i_rst_n) begin
+      cycle <= cycle + 1;
+      ev_flips <= ev_flips + o_ev_flips;
+      ev_veto <= ev_veto + o_ev_veto;
+      ev_stale <= ev_stale + o_ev_stale;
+      ev_refused <= ev_refused + o_ev_refused;
+      ev_unreplayed <= ev_unreplayed + o_ev_unreplayed;
+      if (u_dut.busy) begin
+        pass_cur <= pass_cur + 1;
+      end else if (pass_cur != 0) begin
+        pass_count <= pass_count + 1;
+        if (pass_cur > pass_len_max) pass_len_max <= pass_cur;
+        pass_cur <= 0;
+      end
+      if (o_drain_valid) begin
+        if (o_drain.sob) begin
+          cur_pair = 0;
+          if (last_drain_cycle >= 0 && cycle != last_drain_cycle + 1) drain_gaps++;
+        end
+        if (o_drain.pair != 8'(cur_pair))
+          fail($sformatf("drain pair %0d, expected %0d", o_drain.pair, cur_pair));
+        if (o_drain.sob != (cur_pair == 0) || o_drain.eob != (cur_pair == ROWS / 2 - 1)) begin
+          fail("drain sob or eob misplaced");
+        end
+        for (int unsigned w = 0; w < 2; w++) begin
+          for (int unsigned c = 0; c < COLS; c++)
+          got[bit_index(2*cur_pair+w, c)] = o_drain.row[w][c];
+          got_syn[2*cur_pair+w] = longint'(o_drain.syn[w]);
+        end
+        got_chk_skip = o_drain.chk_skip;
+        last_drain_cycle <= cycle;
+        if (o_drain.eob) begin
+          if (expect_order.size() == 0) begin
+            fail("a block drained that was not expected");
+          end else begin
+            int unsigned b;
+            b = expect_order.pop_front();
+            check_block(b);
+            prev_got = got;
+            drained++;
+          end
+        end
+        cur_pair++;
+      end
+    end
+  end
+
+  // TEST CASES
+  string test_case;
+  int unsigned flips_expected;
+  bit check_flips;
+  bit check_no_refusal;
+  bit check_full_rate;
+  bit check_unreplayed;
+  bit check_stale_min;
+  bit check_veto;
+  bit check_tile_writes;
+  int unsigned tile_writes = 0;  // writes of tile (0, 31) of B(3): slot 3, bank 31, address 0
+  bit twice;  // run the stream again after a reset, with input gaps, and compare
+  longint unreplayed_expected;
+  longint stale_min;
+  int unsigned storm_pass;
+  int unsigned launches = 0;
+
+  // Add a block to the stream and its expected drain.
+  task automatic add_block(int unsigned b, int gap_percent = 0, int idle_after = 0,
+                           bit drained_later = 1'b1);
+    item_t it;
+    it = '{block: b, gap_percent: gap_percent, idle_after: idle_after, kind: EV_START};
+    items.push_back(it);
+    if (drained_later) expect_order.push_back(b);
+  endtask
+
+  task automatic add_eos(int idle_after);
+    items.push_back('{block: 0, gap_percent: 0, idle_after: idle_after, kind: EV_EOS});
+  endtask
+
+  task automatic stream(int unsigned first, int unsigned count, int gap_percent, int idle_after);
+    for (int unsigned b = first; b < first + count; b++) add_block(b, gap_percent);
+    add_eos(idle_after);
+  endtask
+
+  // Make one code uncorrectable until three of its errors are fixed by crossing codes of the
+  // next set: errors at B(b)[r][c] for the given columns, so codes (b+1, c) fix them early in
+  // the pass of block b+1.
+  task automatic row_blockers(int unsigned b, int unsigned r, int unsigned c0);
+    for (int unsigned k = 0; k < 3; k++) inject(b, r, c0 + 100 * k);
+  endtask
+
+  // Codes of the retiring set made stale by forcing the tracker between two cycles of the
+  // pass; the first REPLAY_STRIPES of their stripes are replayed.
+  function automatic longint storm_unreplayed(int unsigned lo, int unsigned hi);
+    int unsigned stripes[$];
+    longint n;
+    n = 0;
+    for (int unsigned r = 0; r < ROWS; r++) begin
+      int unsigned q2;
+      q2 = (ROWS + r) / 5 + 20;
+      if (q2 >= lo && q2 <= hi) begin
+        if (stripes.size() == 0 || stripes[$] != r / 16) stripes.push_back(r / 16);
+      end
+    end
+    for (int unsigned r = 0; r < ROWS; r++) begin
+      int unsigned q2;
+      q2 = (ROWS + r) / 5 + 20;
+      if (q2 >= lo && q2 <= hi && r / 16 > stripes[5]) n++;
+    end
+    return n;
+  endfunction
+
+  localparam int unsigned STORM_LO = 120;
+  localparam int unsigned STORM_HI = 160;
+
+  task automatic build_case();
+    check_flips = 1'b0;
+    check_no_refusal = 1'b0;
+    check_full_rate = 1'b0;
+    check_unreplayed = 1'b0;
+    check_stale_min = 1'b0;
+    check_veto = 1'b0;
+    check_tile_writes = 1'b0;
+    twice = 1'b0;
+    storm_pass = 0;
+    case (test_case)
+      "clean": begin
+        nblocks = 8;
+        for (int unsigned b = 0; b < nblocks; b++) make_block(b, b == 0, 1'b0);
+        check_flips = 1'b1;
+        flips_expected = 0;
+      end
+      "correct": begin
+        nblocks = 9;
+        for (int unsigned b = 0; b < nblocks; b++) begin
+          make_block(b, b == 0, 1'b0);
+          inject_random(b, 300);
+        end
+      end
+      "fullrate": begin
+        nblocks = 12;
+        for (int unsigned b = 0; b < nblocks; b++) begin
+          make_block(b, b == 0, 1'b0);
+          inject_random(b, 150);
+        end
+        check_full_rate = 1'b1;
+      end
+      "stall": begin
+        // A 4 x 4 square leaves four errors in each of eight codes; every bit outside the
+        // square is reliable, so no decode may commit on those codes.
+        nblocks = 7;
+        for (int unsigned b = 0; b < nblocks; b++) make_block(b, b == 0, 1'b0);
+        for (int unsigned y = 0; y < 4; y++) begin
+          for (int unsigned x = 0; x < 4; x++) inject(3, 100 + 37 * y, 200 + 41 * x);
+        end
+        for (int unsigned b = 0; b < nblocks; b++) inject_random(b, 100);
+        for (int unsigned y = 0; y < 4; y++) begin
+          for (int unsigned x = 0; x < 4; x++) begin
+            want[3][bit_index(100+37*y, 200+41*x)] ^= 8'd1;
+          end
+        end
+      end
+      "veto": begin
+        // Reliable errors, one per code, are never corrected.
+        nblocks = 7;
+        for (int unsigned b = 0; b < nblocks; b++) make_block(b, b == 0, 1'b0);
+        for (int unsigned k = 0; k < 40; k++) begin
+          inject(3, 5 + 12 * k, 7 + 12 * k, 1'b1);
+          want[3][bit_index(5+12*k, 7+12*k)] ^= 8'd1;
+          code_errors[3][5+12*k] = 3;  // keep random errors out of the vetoed codes
+          code_errors[4][7+12*k] = 3;
+        end
+        for (int unsigned b = 0; b < nblocks; b++) inject_random(b, 100);
+        check_veto = 1'b1;
+      end
+      "burst": begin
+        // Row 200 of B(4) all wrong: 512 column codes of set 5 with one error each, whose
+        // crossing deltas all go to code (4, 200).
+        nblocks = 8;
+        for (int unsigned b = 0; b < nblocks; b++) make_block(b, b == 0, 1'b0);
+        for (int unsigned c = 0; c < COLS; c++) inject(4, 200, c);
+        check_flips = 1'b1;
+        flips_expected = COLS;
+        check_no_refusal = 1'b1;
+      end
+      "shared": begin
+        // Pass 4 decodes (4, 511) in the first half and (3, 0) in the second, both reading one
+        // error at their shared bit B(3)[0][511] and deciding in the same cycle. (4, 505) and
+        // (3, 5) share B(3)[5][505] and are in flight together. Blockers keep (3, 0) and (3, 5)
+        // from correcting their bit in pass 3.
+        nblocks = 8;
+        for (int unsigned b = 0; b < nblocks; b++) make_block(b, b == 0, 1'b0);
+        inject(3, 0, 511);
+        row_blockers(3, 0, 100);
+        inject(3, 5, 505);
+        row_blockers(3, 5, 110);
+        check_flips = 1'b1;
+        flips_expected = 8;
+        check_stale_min = 1'b1;
+        stale_min = 2;
+      end
+      "tiles": begin
+        // Tile (0, 31) of B(3) is written by stripe 31 of set 4 (bit B(3)[2][500], code
+        // (4, 500)) and then by stripe 0 of set 3 (bit B(3)[9][505], code (3, 9)).
+        nblocks = 8;
+        for (int unsigned b = 0; b < nblocks; b++) make_block(b, b == 0, 1'b0);
+        inject(3, 2, 500);
+        row_blockers(3, 2, 120);
+        inject(3, 9, 505);
+        row_blockers(3, 9, 140);
+        for (int unsigned k = 0; k < 3; k++) inject(4, 505, 130 + 100 * k);
+        check_flips = 1'b1;
+        flips_expected = 11;
+        check_tile_writes = 1'b1;
+      end
+      "storm": begin
+        // Pass 6 (sets 3 to 6, set 3 retiring in the second half) with every decision between
+        // two cycles forced stale.
+        nblocks = 10;
+        for (int unsigned b = 0; b < nblocks; b++) begin
+          make_block(b, b == 0, 1'b0);
+          if (b < 2 || b > 6) inject_random(b, 100);
+        end
+        storm_pass = 6;
+        check_unreplayed = 1'b1;
+        unreplayed_expected = storm_unreplayed(STORM_LO, STORM_HI);
+        check_stale_min = 1'b1;
+        stale_min = 2 * (704 - 500 + 1);
+      end
+      "streams": begin
+        // A stream of five blocks, its end and the absent passes that flush it, a new stream
+        // with a header start flag in its third block.
+        nblocks = 10;
+        for (int unsigned b = 0; b < nblocks; b++) begin
+          make_block(b, b == 0 || b == 5, b == 7);
+          inject_random(b, 100);
+        end
+        stream(0, 5, 0, 1500);
+        stream(5, 5, 0, 0);
+      end
+      "reset": begin
+        // Six blocks, a reset right after the last done, then a new stream of six.
+        nblocks = 12;
+        for (int unsigned b = 0; b < nblocks; b++) begin
+          make_block(b, b == 0 || b == 6, 1'b0);
+          inject_random(b, 200);
+        end
+        for (int unsigned b = 0; b < 6; b++) add_block(b, 0, 0, 1'b0);
+        items.push_back('{block: 0, gap_percent: 0, idle_after: 0, kind: EV_RESET});
+        stream(6, 6, 0, 0);
+      end
+      "gaps": begin
+        nblocks = 6;
+        for (int unsigned b = 0; b < nblocks; b++) begin
+          make_block(b, b == 0, 1'b0);
+          inject_random(b, 300);
+        end
+        twice = 1'b1;
+      end
+      default: begin
+        $fatal(1, "unknown case %s", test_case);
+      end
+    endcase
+  endtask
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && u_dut.u_mem.ce[3][31] && u_dut.u_mem.we[3][31] && u_dut.u_mem.addr[3][31] == '0
+        && !i_tile_valid) begin
+      tile_writes <= tile_writes + 1;
+    end
+  end
+
+  // STORM FORCE
+  always @(posedge i_clk) begin
+    if (i_rst_n && u_dut.launch) launches <= launches + 1;
+  end
+
+  always @(negedge i_clk) begin
+    if (storm_pass != 0 && launches == storm_pass + 1 && u_dut.busy
+        && u_dut.tau >= STORM_LO && u_dut.tau <= STORM_HI) begin
+      force u_dut.query_bit = '1;
+    end else begin
+      release u_dut.query_bit;
+    end
+  end
+
+  // RUN
+  longint run_events[2][4];
+
+  task automatic run_stream(int gap_percent, int unsigned run);
+    cycle = 0;
+    drained = 0;
+    last_drain_cycle = -1;
+    ev_flips = 0;
+    ev_veto = 0;
+    ev_stale = 0;
+    ev_refused = 0;
+    ev_unreplayed = 0;
+    if (items.size() == 0) begin
+      for (int unsigned b = 0; b < nblocks; b++) add_block(b, gap_percent);
+      add_eos(0);
+    end
+    i_rst_n <= 1'b0;
+    repeat (4) @(posedge i_clk);
+    i_rst_n <= 1'b1;
+    repeat (2) @(posedge i_clk);
+    run_items();
+    while (expect_order.size() != 0 && cycle < WATCHDOG_CYCLES) step();
+    repeat (300) step();
+    run_events[run] = '{ev_flips, ev_veto, ev_stale, ev_refused};
+    checks++;
+    if (expect_order.size() != 0) fail($sformatf("%0d blocks never drained", expect_order.size()));
+    expect_order.delete();
+    $display("window %s run %0d: %0d blocks drained, %0d passes, longest pass %0d cycles",
+             test_case, run, drained, pass_count, pass_len_max);
+    $display("events: flips %0d, vetoes %0d, stale %0d, refused %0d, unreplayed %0d", ev_flips,
+             ev_veto, ev_stale, ev_refused, ev_unreplayed);
+  endtask
+
+  initial begin
+    if (!$value$plusargs("case=%s", test_case)) test_case = "clean";
+    for (int unsigned i = 0; i < BLOCK_BITS; i++) zero_block[i] = 8'd0;
+    idle_inputs();
+    i_csyn_valid = 1'b0;
+    i_blk_info = '0;
+    i_tile = '0;
+    i_rsyn = '0;
+    i_csyn = '0;
+    build_case();
+    for (int unsigned b = 0; b < nblocks; b++) compute_syndromes(b);
+    run_stream(0, 0);
+    if (twice) begin
+      run_stream(30, 1);
+      checks++;
+      if (run_events[0] != run_events[1]) fail("events differ between full rate and gapped input");
+    end
+
+    checks++;
+    if (pass_len_max > PASS_MAX_CYCLES) fail($sformatf("pass took %0d cycles", pass_len_max));
+    if (check_flips) begin
+      checks++;
+      if (ev_flips != flips_expected)
+        fail($sformatf("%0d flips, expected %0d", ev_flips, flips_expected));
+    end
+    if (check_no_refusal) begin
+      checks++;
+      if (ev_refused != 0) fail($sformatf("%0d refused commits", ev_refused));
+    end
+    if (check_full_rate) begin
+      checks++;
+      if (drain_gaps != 0) fail($sformatf("%0d gaps between drained blocks", drain_gaps));
+    end
+    if (check_unreplayed) begin
+      checks++;
+      if (ev_unreplayed != unreplayed_expected) begin
+        fail($sformatf("%0d unreplayed, expected %0d", ev_unreplayed, unreplayed_expected));
+      end
+    end
+    if (check_stale_min) begin
+      checks++;
+      if (ev_stale < stale_min)
+        fail($sformatf("%0d stale decodes, expected at least %0d", ev_stale, stale_min));
+    end
+    if (check_tile_writes) begin
+      checks++;
+      if (tile_writes != 2)
+        fail($sformatf("tile (0, 31) of B(3) written %0d times, expected 2", tile_writes));
+    end
+    if (check_veto) begin
+      checks++;
+      if (ev_veto == 0) fail("no decode was vetoed");
+    end
+    if (errors == 0 && checks != 0) $display("TEST PASSED (%0d checks)", checks);
+    else $fatal(1, "TEST FAILED: %0d of %0d checks", errors, checks);
+    $finish;
+  end
+
+  initial begin
+    #(4 * WATCHDOG_CYCLES + 1000);
+    $fatal(1, "watchdog: test did not finish");
+  end
+
+endmodule

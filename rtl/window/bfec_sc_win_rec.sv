@@ -1,0 +1,236 @@
+// Stripe records of the staircase window: decoder results, reliability lookup and veto.
+module bfec_sc_win_rec
+  import bfec_pkg::*;
+  import bfec_sc_win_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic             i_busy,
+    input logic [TAU_W-1:0] i_tau,
+    input logic [  Q_W-1:0] i_q_last,
+
+    // stripe events at e(q), delayed here
+    input logic    i_stripe_valid,
+    input stripe_t i_stripe,
+
+    // decoder results with the syndrome each decode read
+    input logic     [DECODERS-1:0] i_dec_valid,
+    input bch_loc_t [DECODERS-1:0] i_dec_loc,
+    input syn_t     [DECODERS-1:0] i_dec_syn,
+
+    // reliability planes of the looked-up stripe, one tile per bank
+    input logic [DEC_LANES-1:0][BANKS-1:0][TILE_BITS-1:0] i_rel_row,  // tile row s of B(i)
+    input logic [DEC_LANES-1:0][BANKS-1:0][TILE_BITS-1:0] i_rel_col,  // tile column s of B(i-1)
+
+    // codes entering the commit stages (issued LAT_FEED cycles ago)
+    output feed_t [DEC_LANES-1:0][LANE_CODES-1:0] o_feed,
+
+    // commit decisions (codes issued LAT_COMMIT cycles ago)
+    input logic [DEC_LANES-1:0][LANE_CODES-1:0] i_commit,
+
+    // stripe events for the memory schedule
+    output logic o_rel_rd,  // reliability read of o_rel_lanes
+    output stripe_lanes_t o_rel_lanes,
+    output logic o_rmw_rd,  // data read of the stripe two windows back
+    output logic o_rmw_wr,  // data write of the same stripe
+    output stripe_lanes_t o_rmw_lanes,
+    output flip_code_t [DEC_LANES-1:0][STRIPE_CODES-1:0] o_rmw_codes
+);
+
+  localparam int unsigned RING = 4;
+  localparam int unsigned RING_W = $clog2(RING);
+
+  typedef struct packed {
+    logic valid;
+    logic cand;
+    logic vetoed;
+    logic commit;
+    bch_loc_t loc;
+    syn_t syn;
+  } entry_t;
+
+  typedef struct packed {
+    logic half;
+    logic [TILE_W-1:0] s;
+    logic active;
+    ofs_t ofs;
+  } tag_t;
+
+  entry_t [DEC_LANES-1:0][RING-1:0][STRIPE_CODES-1:0] ring_r;
+  tag_t [DEC_LANES-1:0][RING-1:0] tag_r;
+
+  // STRIPE EVENT DELAYS
+  logic [RMW_WRITE:1] ev_valid_r;
+  stripe_t ev_r[RMW_WRITE:1];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ev_valid_r <= '0;
+    end else begin
+      ev_valid_r <= {ev_valid_r[RMW_WRITE-1:1], i_stripe_valid};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ev_r[1] <= i_stripe;
+    for (int d = 2; d <= RMW_WRITE; d++) ev_r[d] <= ev_r[d-1];
+  end
+
+  // Reliability read and tag write at REL_READ, lookup at REL_LOOKUP.
+  logic ev_rel;
+  logic ev_look;
+  stripe_t st_rel;
+  logic [TILE_W-1:0] look_s;
+  logic [RING_W-1:0] look_idx;
+
+  assign ev_rel = ev_valid_r[REL_READ];
+  assign st_rel = ev_r[REL_READ];
+  assign ev_look = ev_valid_r[REL_LOOKUP] && ev_r[REL_LOOKUP].valid;
+  assign look_s = ev_r[REL_LOOKUP].s;
+  assign look_idx = ev_r[REL_LOOKUP].q[RING_W-1:0];
+
+  assign o_rel_rd = ev_rel && st_rel.valid;
+  assign o_rel_lanes.s = st_rel.s;
+  assign o_rel_lanes.active = st_rel.active;
+  assign o_rel_lanes.ofs = st_rel.ofs;
+
+  // DECODER RESULTS INTO THE RING
+  logic [K_W-1:0] k_loc;
+  logic [K_W-1:0] k_feed;
+  logic [K_W-1:0] k_commit;
+  logic loc_window;
+
+  assign k_loc = K_W'(i_tau - TAU_W'(LAT_LOC)) * K_W'(LANE_CODES);
+  assign k_feed = K_W'(i_tau - TAU_W'(LAT_FEED)) * K_W'(LANE_CODES);
+  assign k_commit = K_W'(i_tau - TAU_W'(LAT_COMMIT)) * K_W'(LANE_CODES);
+  assign loc_window = i_busy && i_tau >= TAU_W'(LAT_LOC);
+
+  // RELIABILITY LOOKUP
+  // Code y of the stripe owns row y of its row tiles and column y of its column tiles, so
+  // each position picks one bit out of 512 after a bank offset of s.
+  logic [DEC_LANES-1:0][STRIPE_CODES-1:0] look_vetoed;
+
+  always_comb begin
+    look_vetoed = '0;
+    for (int l = 0; l < DEC_LANES; l++) begin
+      for (int y = 0; y < STRIPE_CODES; y++) begin
+        logic [BANKS*TILE-1:0] row_slice;
+        logic [BANKS*TILE-1:0] col_slice;
+        bch_loc_t loc;
+        loc = ring_r[l][look_idx][y].loc;
+        for (int b = 0; b < BANKS; b++) begin
+          for (int x = 0; x < TILE; x++) begin
+            row_slice[TILE*b+x] = i_rel_row[l][b][TILE*y+x];
+            col_slice[TILE*b+x] = i_rel_col[l][b][TILE*x+y];
+          end
+        end
+        for (int i = 0; i < SC_T; i++) begin
+          logic [BANK_W-1:0] bank;
+          logic [BANK_W+Y_W-1:0] bit_idx;
+          logic rel;
+          bank = loc.pos[i][POS_SIDE_BIT-1:Y_W] + look_s;
+          bit_idx = {bank, loc.pos[i][Y_W-1:0]};
+          rel = loc.pos[i][POS_SIDE_BIT] ? row_slice[bit_idx] : col_slice[bit_idx];
+          if (2'(i) < loc.count && rel) look_vetoed[l][y] = 1'b1;
+        end
+        if (!ring_r[l][look_idx][y].valid || loc.fail) look_vetoed[l][y] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int l = 0; l < DEC_LANES; l++) begin
+      for (int m = 0; m < LANE_CODES; m++) begin
+        logic [K_W-1:0] k;
+        k = k_loc + K_W'(m);
+        if (loc_window && (k >> Y_W) <= K_W'(i_q_last)) begin
+          ring_r[l][k[Y_W+RING_W-1:Y_W]][k[Y_W-1:0]].valid <= i_dec_valid[LANE_CODES*l+m];
+          ring_r[l][k[Y_W+RING_W-1:Y_W]][k[Y_W-1:0]].loc   <= i_dec_loc[LANE_CODES*l+m];
+          ring_r[l][k[Y_W+RING_W-1:Y_W]][k[Y_W-1:0]].syn   <= i_dec_syn[LANE_CODES*l+m];
+        end
+      end
+      if (ev_look) begin
+        for (int y = 0; y < STRIPE_CODES; y++) begin
+          ring_r[l][look_idx][y].vetoed <= look_vetoed[l][y];
+          ring_r[l][look_idx][y].cand <= ring_r[l][look_idx][y].valid
+              && !ring_r[l][look_idx][y].loc.fail && ring_r[l][look_idx][y].loc.count != '0
+              && !look_vetoed[l][y];
+        end
+      end
+      if (i_busy && i_tau >= TAU_W'(LAT_COMMIT)) begin
+        for (int m = 0; m < LANE_CODES; m++) begin
+          logic [K_W-1:0] k;
+          k = k_commit + K_W'(m);
+          if ((k >> Y_W) <= K_W'(i_q_last)) begin
+            ring_r[l][k[Y_W+RING_W-1:Y_W]][k[Y_W-1:0]].commit <= i_commit[l][m];
+          end
+        end
+      end
+      if (ev_rel) begin
+        tag_r[l][st_rel.q[RING_W-1:0]].half <= st_rel.half;
+        tag_r[l][st_rel.q[RING_W-1:0]].s <= st_rel.s;
+        tag_r[l][st_rel.q[RING_W-1:0]].active <= st_rel.valid && st_rel.active[l];
+        tag_r[l][st_rel.q[RING_W-1:0]].ofs <= st_rel.ofs[l];
+      end
+    end
+  end
+
+  // FEED TO THE COMMIT STAGES
+  always_comb begin
+    for (int l = 0; l < DEC_LANES; l++) begin
+      for (int m = 0; m < LANE_CODES; m++) begin
+        logic [K_W-1:0] k;
+        logic [RING_W-1:0] idx;
+        logic [Y_W-1:0] y;
+        k = k_feed + K_W'(m);
+        idx = k[Y_W+RING_W-1:Y_W];
+        y = k[Y_W-1:0];
+        o_feed[l][m] = '0;
+        if (i_busy && i_tau >= TAU_W'(LAT_FEED) && (k >> Y_W) <= K_W'(i_q_last)
+            && ring_r[l][idx][y].valid) begin
+          o_feed[l][m].valid = 1'b1;
+          o_feed[l][m].cand = ring_r[l][idx][y].cand;
+          o_feed[l][m].vetoed = ring_r[l][idx][y].vetoed;
+          o_feed[l][m].half = tag_r[l][idx].half;
+          o_feed[l][m].ofs = tag_r[l][idx].ofs;
+          o_feed[l][m].code = {tag_r[l][idx].s, y};
+          o_feed[l][m].count = ring_r[l][idx][y].loc.count;
+          o_feed[l][m].pos = ring_r[l][idx][y].loc.pos;
+          o_feed[l][m].syn = ring_r[l][idx][y].syn;
+        end
+      end
+    end
+  end
+
+  // DATA-PLANE ACCESS OF STRIPE q - 2 IN WINDOW q
+  // The write follows the read by one cycle and both use the record of stripe q - 2.
+  logic [RING_W-1:0] rmw_idx;
+
+  assign o_rmw_rd = ev_valid_r[RMW_READ] && ev_r[RMW_READ].q >= Q_W'(2);
+  assign o_rmw_wr = ev_valid_r[RMW_WRITE] && ev_r[RMW_WRITE].q >= Q_W'(2);
+  assign rmw_idx = o_rmw_wr ? RING_W'(ev_r[RMW_WRITE].q - Q_W'(2))
+      : RING_W'(ev_r[RMW_READ].q - Q_W'(2));
+
+  always_comb begin
+    o_rmw_lanes.s = tag_r[0][rmw_idx].s;
+    for (int l = 0; l < DEC_LANES; l++) begin
+      o_rmw_lanes.active[l] = tag_r[l][rmw_idx].active;
+      o_rmw_lanes.ofs[l] = tag_r[l][rmw_idx].ofs;
+      for (int y = 0; y < STRIPE_CODES; y++) begin
+        o_rmw_codes[l][y].commit = ring_r[l][rmw_idx][y].commit && ring_r[l][rmw_idx][y].valid;
+        o_rmw_codes[l][y].cand = ring_r[l][rmw_idx][y].cand && ring_r[l][rmw_idx][y].valid;
+        o_rmw_codes[l][y].count = ring_r[l][rmw_idx][y].loc.count;
+        o_rmw_codes[l][y].pos = ring_r[l][rmw_idx][y].loc.pos;
+      end
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_rmw_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_rmw_rd && o_rmw_wr))
+  else $error("data read and write of two stripes in one cycle");
+`endif
+
+endmodule
