@@ -32,6 +32,8 @@ CONTROL_WORDS = re.compile(
     r"\b(if|case|state\w*|\w*valid\w*|\w*_cnt\w*|\w*count\w*|\w*ready\w*|\w*lock\w*|"
     r"\w*sof\w*|\w*eos\w*|\w*stale\w*|\w*start\w*|\w*done\w*|\w*last\w*|\w*en)\b"
 )
+LOOP = re.compile(r"^\s*for\s*\(")
+STATEMENT = re.compile(r"(<=|[^=!<>]=[^=]|\bif\b|\bcase\b|\breturn\b|\?)")
 SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|package|endpackage|parameter|localparam|"
                   r"typedef|input|output|logic|assert|assume|cover|else\s*\$|\$)")
 
@@ -51,6 +53,10 @@ def candidate_lines(files):
             if not stripped or SKIP.match(text):
                 continue
             code = text.split("//")[0]
+            # Loop headers and declarations give out-of-range or unbuildable copies, and a
+            # lint sink feeds nothing, so none of them makes a useful mutant.
+            if LOOP.match(code) or "unused" in code or not STATEMENT.search(code):
+                continue
             operator = next(((name, pat, rep) for name, pat, rep in OPERATORS
                              if re.search(pat, code)), None)
             if operator is None:
