@@ -13,14 +13,13 @@ MACRO_F := rtl/macros.f
 TEST_TARGETS :=
 LINT_TOPS := bfec_top
 
-.PHONY: all lint test elab clean test-run
+.PHONY: all lint test elab clean test-run formal mutants
 all: lint test elab
 
 # Unit benches, the reference model and top-level tests add themselves to TEST_TARGETS.
 include $(sort $(wildcard dv/*/unit.mk dv/units/*/unit.mk))
 
 # LINT
-VERILATOR_LINT := verilator --lint-only -Wall --timing -Wno-fatal-off rtl/lint/verilator.vlt
 lint:
 	@set -e; for top in $(LINT_TOPS); do \
 	  echo "lint: verilator $$top"; \
@@ -40,6 +39,12 @@ test:
 	@dv/scripts/summary.sh
 
 test-run: $(TEST_TARGETS)
+
+# FORMAL PROOFS AND MUTANTS
+formal: formal-framer formal-window
+
+mutants:
+	dv/mutants/run.sh
 
 clean:
 	rm -rf $(BUILD)

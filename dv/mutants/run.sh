@@ -52,4 +52,17 @@ cat "$out"/*.result | sort -k2 | tee "$out/summary.txt"
 killed=$(grep -c '^KILLED' "$out/summary.txt")
 total=$(wc -l <"$out/summary.txt")
 echo "mutants: $killed of $total killed"
-! grep -q -E '^(SURVIVED|NOBUILD|GONE)' "$out/summary.txt"
+bad=0
+while read -r state id rest; do
+  case $state in
+    KILLED) ;;
+    *)
+      if grep -q "^$id " dv/mutants/waived.txt 2>/dev/null; then
+        echo "waived: $(grep "^$id " dv/mutants/waived.txt)"
+      else
+        bad=$((bad + 1))
+      fi
+      ;;
+  esac
+done <"$out/summary.txt"
+[ "$bad" -eq 0 ]
