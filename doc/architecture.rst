@@ -49,7 +49,28 @@ We chose the following constants ourselves, and the checks named here confirm th
 - The inner decoder's normalization is 0.75, done as ``n - (n >> 2)``.
 - The stream-start field is sent as 0101 rather than as ones, so that a burst cannot fake it.
 
+Staircase syndrome store
+------------------------
+
+The plan kept six syndrome slots. The window keeps seven, because the drain of block j-4 reads its set for 256 cycles after pass j while the set of block j+2 already receives column syndromes. A slot is released pair by pair as the drain reads it. The store is 7 x 512 x 33 bits in flops, banked 32 ways, with one write port for crossing deltas and one for the handoff, so the handoff never delays a delta.
+
 Receive-path reset
 ------------------
 
 The receive units share one reset, ``i_rst_n`` combined with ``rx_en`` and registered once. The output stage keeps the global reset and sees ``rx_en`` on its own, so that a packet already started on the AXI port can close with a flagged tlast beat.
+
+.. include:: arch/framer.rst
+
+.. include:: arch/ldpc.rst
+
+.. include:: arch/handoff.rst
+
+.. include:: arch/window.rst
+
+.. include:: arch/bch.rst
+
+.. include:: arch/outer.rst
+
+.. include:: arch/out.rst
+
+.. include:: arch/tx.rst

@@ -1,12 +1,12 @@
 Staircase component decoder
-===========================
+---------------------------
 
 ``bfec_bch_dec`` decodes one staircase component code per cycle from its syndrome. It takes ``{S5, S3, S1}`` of a shortened BCH(1024,991) code over GF(2^11) with t = 3 and returns up to three error positions, or failure, exactly ``BCH_LOC_LAT`` = 12 cycles later. It never stalls and holds no state between codes, so a code presented in every cycle leaves in every cycle. The window instantiates ten of them. The reliability veto is not applied here: the window applies it where the reliability read lands.
 
 The code, the position convention (a bit at position ``p`` has locator ``X = alpha^(1023-p)``) and the field polynomial x^11 + x^2 + 1 are those of the interface specification, section "Staircase code".
 
 Files
------
+~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -19,7 +19,7 @@ Files
      - the 12-stage pipeline
 
 Ports
------
+~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -56,7 +56,7 @@ Ports
 ``o_loc`` is zero while ``o_valid`` is low.
 
 Algorithm
----------
+~~~~~~~~~
 
 We write ``D = S1^3 + S3`` and ``E = S1^5 + S5``. For a binary code with t = 3 the Peterson solution of the key equation is the locator ``x^3 + s1 x^2 + s2 x + s3`` with roots ``X``, where ``s1 = S1``, ``s2 = (S1^2 S3 + S5) / D`` and ``s3 = D + S1 s2``. Because three distinct locators always give ``D != 0`` and one locator gives ``D = 0``, the syndrome falls into exactly one of these cases:
 
@@ -87,7 +87,7 @@ Two errors need no separate path. Then ``s3 = 0``, the cubic is ``x (x^2 + s1 x 
 A second table of 2,048 entries maps each locator to its position ``1023 - e`` together with a flag that ``X = alpha^e`` with ``e <= 1023``. Zero and the locators of the 1,023 positions cut off by shortening are not flagged.
 
 Failure
--------
+~~~~~~~
 
 The result is a failure, with ``count`` and every position zero, when
 
@@ -99,7 +99,7 @@ The result is a failure, with ``count`` and every position zero, when
 Every success therefore returns a pattern whose syndrome is the input syndrome. Such a pattern is unique when it exists, because the code has minimum distance 7, so the decoder is a bounded-distance decoder. With four or more errors it either fails or returns another pattern of three or fewer errors with the same syndrome (a miscorrection). The tests require the reference model to agree in both cases.
 
 Pipeline
---------
+~~~~~~~~
 
 Datapath registers load only behind a valid code and have no reset. The valid chain and ``o_loc`` are reset.
 
@@ -136,7 +136,7 @@ Datapath registers load only behind a valid code and have no reset. The valid ch
 Every stage holds at most one GF(2^11) multiply after an XOR matrix, or one table lookup. A trial synthesis of one decoder at the slow corner (RVT, SS) gave about 17,500 cells with 576 flops, and the 2.083 ns clock was met by the synthesis estimate, with a wide margin in its estimate of a build for speed. The four tables make up most of the area.
 
 Choices
--------
+~~~~~~~
 
 - Inversion by Itoh-Tsujii chains instead of inverse tables. With ten instances two more 2,048-entry tables per decoder would cost more area than eight multipliers, and the latency of 12 leaves room for the chains.
 - One cubic path for two and three errors. The quadratic solver with its half-trace and the extra normalisation it needs are not built.
@@ -144,7 +144,7 @@ Choices
 - The tables are computed by constant functions, so there is no generated file and no generator to keep in step with the field polynomial.
 
 Verification
-------------
+~~~~~~~~~~~~
 
 The unit tests are in ``dv/units/bch``. The testbench computes every syndrome with the reference model's ``bfec_sc_syndrome`` and the expected result with its ``bfec_sc_decode``. Patterns of three or fewer errors are also checked against the injected positions, and the model is checked against them too. Every output is checked in the cycle it is due: ``o_valid`` must be set exactly 12 cycles after each ``i_valid`` and clear otherwise.
 

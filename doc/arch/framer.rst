@@ -1,12 +1,12 @@
 Framer
-======
+------
 
 ``bfec_framer`` finds the alignment word in the 1,152-lane LLR stream, runs the hunt, presync and lock state machine, and hands the inner decoder frame-aligned words with the polarity restored. It works on pairs of valid words. When a valid word arrives, the previous valid word and the new one form a pair, and every test and every output word of the framer belongs to one pair. Nothing in the framer waits for the units behind it. A pair formed by the word presented with ``i_valid`` in cycle ``t`` leaves in cycle ``t + 7``, whether or not its word is released.
 
 The rules it implements are those of the interface specification, sections "Frame format", "Inner code and line order" and "Framer". This note covers how it is built, the choices the specification leaves open, and how it was verified.
 
 Files
------
+~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -27,7 +27,7 @@ Files
      - the state machine, one step per pair
 
 Ports
------
+~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -64,7 +64,7 @@ Ports
 ``o_tag.sof`` marks word 0 of a frame, ``o_tag.word`` is the word index and ``o_tag.sos`` is set on every word of the first frame of a stream. A stream is the run of frames released between a lock and the next loss. ``o_eos``, the events, ``o_locked`` and ``o_inverted`` change only in the output slot of a pair, so they line up with the word they concern. ``o_ev_lock`` and ``o_ev_slip`` come with word 0 of the frame that locked or slipped. ``o_eos`` and ``o_ev_loss`` come in the slot of word 0 of the frame that met the last miss, which is not released.
 
 Pipeline
---------
+~~~~~~~~
 
 Register stage 1 holds the newest valid word and the hard decisions of the word before it, which is the pair. The correlation, pick and slip paths run in parallel to stage 5, where the state machine takes its step. The LLRs wait in a delay line and are aligned after the step, so a frame that locks at its very first hit (``n_lock`` of 1) is aligned with the offset found in its own word.
 
@@ -107,14 +107,14 @@ Register stage 1 holds the newest valid word and the hard decisions of the word 
 Every datapath register loads only behind a valid pair (or a valid word, in the delay line), so a gap in ``i_valid`` moves down as a bubble and the data registers keep their contents. The valid bits run down a shift register every cycle.
 
 Correlation
------------
+~~~~~~~~~~~
 
 The window of offset ``o`` is the hard decisions of lanes ``o..o+127`` of the pair, 1,279 bits in all. The alignment word is a constant, so the XOR with it is only a choice of inverted inputs. Stage 2 counts the mismatches of each offset in four segments of 32 bits, one compressor tree each, which makes 4,608 trees of 32 inputs. Stage 3 adds the four 6-bit counts and makes both tests on the same sum, ``sum <= T`` and ``sum >= 128 - T``. Both thresholds are registered once from ``fr_thresh``, so the stage holds an adder of four small operands and two 8-bit comparisons. The same count serves the hunt and the check at the recorded offset.
 
 The pick works on groups of 32 offsets. In stage 4 each group gives the index of its first hit (a halving search), whether that hit is normal, and the two test results at the low five bits of the recorded offset. Stage 5 finds the first group with a hit and selects the group of the recorded offset. At ``T >= 64`` an offset can hit both ways, and the normal hit is taken.
 
 Lock state machine
-------------------
+~~~~~~~~~~~~~~~~~~
 
 ``bfec_framer_lock`` takes one step per valid pair at stage 5. In PRESYNC and LOCK it counts pairs in an 8-bit word counter, and the pair after word 255 is the one that carries the expected alignment word. The hit count (PRESYNC) and the miss count (LOCK) share one 3-bit register.
 
@@ -153,7 +153,7 @@ The specification leaves a few points open, and we settled them as follows.
 - The slip test takes the hard decisions of the LLRs as they would leave in the current polarity, so a zero LLR is a 0 in both polarities. Erased codewords then count as passing in either polarity and never make a slip. Without zeros the inverted count is ``96 - u``, because every check has odd weight.
 
 Slip test
----------
+~~~~~~~~~
 
 The slip path aligns two bits of each of lanes 288 to 1151 of the pair, the LLR below zero and the LLR above zero, with the recorded offset. The first bit is the hard decision as received and the second the hard decision of the negated LLR. In LOCK the offset does not change, so the path can start at stage 1, before the state machine's step, and needs no delay line. Stage 4 forms the 96 check parities of each polarity (each an XOR of the 17 lanes given by ``check_info``, ``info_line`` and ``PARITY_LINE``, a constant mask per check) and counts them per codeword, and stage 5 adds the three counts of each polarity and compares them with 48. The state machine takes the result of its current polarity.
 
@@ -182,17 +182,17 @@ A burst over the alignment word leaves codewords 1 to 3 as they were, so the tes
 A missed slip costs one miss, and the next frame tests again. At 5e-2 the rule of 48 is close to its limit, and a sharper test would need more than three codewords.
 
 Realignment and polarity
-------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~
 
 Both aligners select ``OUT_LANES`` lanes from a pair laid out as one vector, in two register stages: a coarse step by multiples of 32 lanes (a 36-way choice) and a fine step of 0 to 31 lanes. The input is padded with zero lanes to the reach of the full 11-bit offset, so no select leaves its source. For the LLRs the coarse step takes the offset of the state machine's step combinationally, which is the hunt offset when the hunt records one, and the fine step runs together with the polarity restore. Negation saturates, so -16 becomes +15 (its bitwise complement) and every other value is negated exactly.
 
 Control and reset
------------------
+~~~~~~~~~~~~~~~~~
 
 The synchronous reset clears the valid shift registers, the state machine, the event and output flags and the configuration copy. Words presented during reset are ignored, the first word after reset starts a new pair sequence, and a word presented in the first cycle after reset is taken. Datapath registers are not reset, and each is qualified by a valid bit.
 
 Size and timing
----------------
+~~~~~~~~~~~~~~~
 
 We synthesized the framer alone at the ASAP7 slow corner with RVT cells and the 2.083 ns clock, with 40% of the period given to each port. It came to 79,037 registers and 578,533 cells (0.074 square millimetres), and the clock was met on the synthesis layout estimate. The worst path runs from the pair-valid bit of stage 5 through the state machine's choice of offset into the coarse selector of the LLRs, whose select and enable lines fan out to about 5,900 flops. Synthesis traded the spare time for area, and it estimated a build for speed at about 750 ps to spare. No layout has been run.
 
@@ -223,7 +223,7 @@ We synthesized the framer alone at the ASAP7 slow corner with RVT cells and the 
 Synthesis keeps 79,037 of them. Almost all of the difference is in the segment counts, of which it keeps 24,483 bits.
 
 Verification
-------------
+~~~~~~~~~~~~
 
 The bench in ``dv/units/framer`` has its own frame generator and reference framer in C (``framer_tb.c``, over DPI). The generator builds every frame from random information bits, the header of the specification and inner parity computed from the definition of the check matrix, maps bits to LLRs with random magnitudes (1 to 15 for a 0, 1 to 16 for a 1) and a set hard-decision error rate, and applies impairments by line position: polarity slips, wrong-sign bursts, negated runs, erasures (all-zero LLRs), an exact number of errors in one alignment word, and an exact number of failing checks in codewords 1 to 3. It also places alignment words and their inverses in the payload of every frame where a test asks for them. The reference framer computes the mismatches at every offset by brute force and steps the rules of the specification on every pair.
 
@@ -276,7 +276,7 @@ The proof in ``dv/formal/framer`` (``make formal-framer``) takes the state machi
 PDR proves all of them unbounded, at a frame of four words with a 3-bit offset and at full size (256 words, 11-bit offset). The small proof takes about 2 s and the full-size one about 3 minutes (172 s in the last run).
 
 Limits
-------
+~~~~~~
 
 - Alignment-like patterns in the payload can delay the lock. The hunt takes a pattern, PRESYNC misses it a frame later, and the hunt resumes after that word, so the true word of the frame in between is passed over. With one to three patterns in every frame the bench measured locks after up to 4.8 frames. Scrambled payload makes such patterns rare (below 1e-7 per frame at ``T = 24``), and a pattern that repeats at one place every frame is taken for the alignment word, which is why the payload is scrambled with a counter-derived seed.
 - The correlator runs on every pair, although only HUNT needs more than the recorded offset. Holding its input register outside HUNT would save most of its switching power, but the hunt would then need the check at the recorded offset from a separate count and a few pairs of warning before it resumes. This is not done.

@@ -1,12 +1,12 @@
 Soft-to-hard handoff
-====================
+--------------------
 
 ``bfec_handoff`` sits between the inner decoder and the staircase window. Every valid word from the decoder carries four inner codewords, which are block rows ``2t`` and ``2t+1`` of the frame. The handoff turns their posteriors into hard bits and reliability bits, applies the burst rule, counts inner corrections, reads the stream-start field of the header, computes the row syndromes and the column syndromes of the block, and writes the block into the window's skewed memory one tile row at a time. Nothing in it waits for the window, and the window takes every transfer in the cycle it is presented.
 
 The rules it implements are those of the interface specification, sections "Inner code and line order", "Staircase code" and "Soft-to-hard handoff". This note covers how it is built and the timing that the window can rely on.
 
 Files
------
+~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -25,7 +25,7 @@ Files
      - inner correction count, a three-stage popcount
 
 Ports
------
+~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -76,7 +76,7 @@ Ports
      - inner corrections of one word, zero in cycles without a count
 
 Operation
----------
+~~~~~~~~~
 
 A word is not processed when it arrives. It waits in the held-word register until the next word of the stream arrives or ``i_eos`` is seen, because the reliability of its last codeword depends on the unsatisfied count of the next word's first codeword. That event is the release of the held word, and every output of the word follows it at a fixed distance.
 
@@ -91,7 +91,7 @@ The released row pair then goes three ways in the same cycle:
 - through the skew rotation into the tile path.
 
 Timing
-~~~~~~
+^^^^^^
 
 Let ``N`` be the cycle in which a release is seen on the inputs, ``E`` the cycle of ``i_eos`` and ``A`` the cycle in which a word arrives. At full rate a word is released one cycle after it arrives.
 
@@ -134,12 +134,12 @@ The window can rely on the following order.
 - ``o_eos`` comes one cycle after the last column group. A new stream whose first word arrived within 18 cycles of ``i_eos`` would have its ``o_blk_start`` before that ``o_eos``. The framer cannot relock that quickly, and the handoff handles it anyway.
 
 Row syndromes
-~~~~~~~~~~~~~
+^^^^^^^^^^^^^
 
 The syndrome of row ``r`` is the XOR of ``sc_h(512 + c)`` over the columns ``c`` whose hard bit is 1. The 512 constants are built at elaboration, one ``localparam`` per column, because a single function that builds all of them runs past the step limit of some elaborators. The network has two stages: eight partial syndromes over 64 columns each, then their XOR. Each output bit is an XOR of about 32 inputs in the first stage and 8 in the second.
 
 Column syndromes
-~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^
 
 Two accumulators of 512 x 33 bits alternate by block. The one in use XORs ``sc_h(r)`` into column ``c`` for every row ``r`` whose bit ``B[r][c]`` is 1, two rows a cycle. The two values ``sc_h(2t)`` and ``sc_h(2t+1)`` are not read from a table. They are stepped from row pair to row pair by constant multipliers, because moving down two rows divides ``S1``, ``S3`` and ``S5`` by ``alpha^2``, ``alpha^6`` and ``alpha^10``. Row pair 0 loads the constants ``sc_h(0)`` and ``sc_h(1)``, so the stepped registers need no reset.
 
@@ -148,7 +148,7 @@ Row pair 0 also overwrites the accumulator instead of adding to it. The accumula
 After row pair 255 the accumulator is sent 32 codes a cycle. It shifts down by 32 columns each cycle and ``o_csyn`` is always loaded from columns 0 to 31, so the read side is a fixed two-way choice between the accumulators and not a 16-way multiplexer across the whole array.
 
 Tile staging
-~~~~~~~~~~~~
+^^^^^^^^^^^^
 
 Tile ``(R, C)`` lives in bank ``(R + C) mod 32``, and bit ``16y + x`` of a tile is ``B[16R + y][16C + x]``. Rotating a row up by ``16R`` bits puts the 16 bits of tile column ``C`` in the segment of its bank. We rotate each released row (2,048 bits a cycle over both planes, five levels of 2:1 multiplexers) rather than each tile row on its way out (8,192 bits), and register the result in the skew register.
 
@@ -157,21 +157,21 @@ The staging buffer holds 14 rows of the data plane and all 16 rows of the reliab
 ``o_tile`` is a 2:1 choice between staging and the skew register. A separate output register would cost another 8,192 flops.
 
 Correction count and stream-start flag
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 The correction count does not depend on the burst rule, so it is taken at arrival: popcounts of 16 bits, sums of 8, and a final sum of 8 over the 1,024 information bits of the word.
 
 The stream-start flag is ``start_flag_set`` applied to the hard bits of row 0, columns 152 to 167, when row pair 0 is released.
 
 Configuration and reset
-~~~~~~~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^^^^^^^
 
 ``rel_thresh`` and ``n_burst`` are copied into registers every cycle, reset included, so a word in the first cycle after reset sees them. A change applies to words that arrive from the next cycle on, and is best made between streams.
 
 The synchronous reset clears the held flag, every valid bit of the pipeline, the accumulator select, the transfer state and the end-of-stream delay line. Words presented while reset is asserted are ignored, and the outputs are idle from the cycle after reset is sampled. Datapath registers are not reset: each is qualified by a valid bit or overwritten at row pair 0.
 
 Input rules
-~~~~~~~~~~~
+^^^^^^^^^^^
 
 The following hold for the framer and the inner decoder, and each is a concurrent assertion in ``bfec_handoff``.
 
@@ -182,7 +182,7 @@ The following hold for the framer and the inner decoder, and each is a concurren
 Because a stream always closes with ``i_eos``, the right neighbour of a held word is never from another stream and needs no mask.
 
 Resources and timing
---------------------
+~~~~~~~~~~~~~~~~~~~~
 
 Synthesis of the handoff alone at the slow corner (RVT cells) gives 55,456 flops and 322,104 cells, with the 2,083 ps clock met by about 96 ps on the layout estimate. The worst path runs from the held word's ``sof`` bit through the row-position multiplexer into the stepped row columns, which also fan out to the 512 columns of the accumulators.
 
@@ -209,7 +209,7 @@ Synthesis of the handoff alone at the slow corner (RVT cells) gives 55,456 flops
      - about 130
 
 Verification
-------------
+~~~~~~~~~~~~
 
 The bench ``dv/units/handoff/tb_handoff.sv`` drives random words (posteriors weighted towards the threshold, unsatisfied counts weighted towards ``n_burst``, channel signs that differ from the hard bit one time in ten, random data while ``i_valid`` is low) and computes every expected value from the interface specification on its own. Row and column syndromes come from the reference model's ``bfec_sc_syndrome`` over the corresponding code positions. The monitor checks every output in the exact cycle of the timing table, every tile bit of both planes, the block order rules above, and that nothing arrives that was not expected.
 

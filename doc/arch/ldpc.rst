@@ -1,12 +1,12 @@
 Inner LDPC decoder
-==================
+------------------
 
 ``bfec_ldpc_dec`` decodes four (288,256) inner codewords every cycle. Its three iterations of layered normalized min-sum are unrolled into six layer stages (layer 0, layer 1, three times), each of three clock stages, with one check-node unit per check and codeword. A word enters and leaves every cycle, nothing stalls, and the latency is fixed: a word presented with ``i_valid`` in cycle ``t`` leaves with ``o_valid`` in cycle ``t + 19``.
 
 The arithmetic is bit-exact with the interface specification, section "Inner decoder", and the code and line order are those of section "Inner code and line order".
 
 Files
------
+~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -27,7 +27,7 @@ Files
      - data delay line whose stages load only behind a valid word
 
 Ports
------
+~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -58,12 +58,12 @@ Ports
      - codeword ``w``: posteriors and channel hard decisions of information bits 0..255, unsatisfied count
 
 Code order
-----------
+~~~~~~~~~~
 
 Inside the decoder the posteriors of a codeword are kept in code order: information bit ``k`` at index ``k`` and parity bit ``i`` at index ``256 + i``. The input lanes are put into this order by wiring, so the information posteriors leave already indexed by ``k``. Slot ``s`` of check ``i`` is ``check_info(i, s)`` for ``s < 16`` and ``256 + i`` for slot 16. Both are constants at elaboration, and every layer stage is a fixed permutation of wires around its check-node units.
 
 Pipeline
---------
+~~~~~~~~
 
 Register stage 0 holds the input word. Layer stage ``k`` (0..5) works on layer ``k mod 2`` of iteration ``k div 2`` and occupies register stages ``3k + 1`` to ``3k + 3``. Stage 18, the update register of layer stage 5, drives ``o_cw``.
 
@@ -90,7 +90,7 @@ The parity bits of the other layer do not pass through the check-node units. Eac
 Every datapath register of stage ``t`` loads only when stage ``t - 1`` holds a valid word. A gap in ``i_valid`` therefore moves down the pipe as a bubble and leaves the data registers as they were, which saves their clock power at the 87% input duty of a 400 Gb/s payload. The message and sign delay lines load on the same enables, so they stay aligned with their codeword across any gap pattern.
 
 Check-node unit
----------------
+~~~~~~~~~~~~~~~
 
 The first stage forms ``Q = sat(P - R_old)`` for the 17 slots, where ``R_old`` has magnitude ``mag2`` in slot ``idx`` and ``mag1`` elsewhere and the stored sign. Both ``P - R_old`` and ``R_old - P`` are formed, and the sign of the first picks the magnitude, so the stage has one carry chain. Q is registered in sign-magnitude form (1 + 7 bits). It is never negative zero, because its sign is taken from ``P - R_old < 0``.
 
@@ -99,7 +99,7 @@ The second stage takes ``m = min(|Q|, 31)``, which in sign-magnitude is two gate
 The third stage normalizes both minima once (``n - (n >> 2)``), picks the magnitude for each slot, and forms ``Q + R_new`` for both signs of Q in parallel. With ``r`` the message as seen from a positive Q, the result is ``sat(|Q| + r)`` for a positive Q and ``sat(-|Q| - r)`` for a negative one. The same stage registers the message for the next iteration.
 
 Message storage
----------------
+~~~~~~~~~~~~~~~
 
 A check message is kept compressed in 32 bits.
 
@@ -125,7 +125,7 @@ A check message is kept compressed in 32 bits.
 The message of layer stage ``k`` is written in stage ``3k + 3`` and delayed three cycles, so it is presented to the first stage of layer stage ``k + 2``, the same layer one iteration later, in the same cycle as its codeword. The magnitudes are stored normalized, so the Q stage needs no normalization. Layer stages 0 and 1 read an all-zero message, which decodes to ``R_old = 0``. One check-node module then serves every stage, and synthesis removes the logic that the constant makes dead. The messages of the last iteration feed nothing and are removed as well. Full 17-slot messages of 6 bits would need 102 bits per check instead of 32.
 
 Value ranges
-------------
+~~~~~~~~~~~~
 
 The widths are those of the specification. With 5-bit channel LLRs, neither the ``+-127`` clamp nor the magnitude limit of 31 can act, because every check holds its own parity bit, which lies in no other check.
 
@@ -138,17 +138,17 @@ The saturated-input test reaches ``|P| = 40``. We keep the clamps as specified, 
 The tie rule cannot be seen at the outputs either. When two slots tie for ``min1``, ``min2`` equals ``min1`` and every slot receives the same magnitude, whichever slot ``idx`` names. A mutant of either clamp or of the tie comparison is therefore equivalent.
 
 Channel outputs
----------------
+~~~~~~~~~~~~~~~
 
 The channel hard decision of a bit is the sign bit of its LLR. ``bfec_ldpc_syndrome`` forms the 32 check parities from the 288 hard decisions in stage 1, counts them in four groups of 8 in stage 2 and adds the groups in stage 3. The count and the 256 information hard decisions are then delayed to stage 18 beside the posteriors.
 
 Control and reset
------------------
+~~~~~~~~~~~~~~~~~
 
 ``valid`` and ``eos`` run down shift registers, one stage per register stage, with the synchronous reset. ``eos`` is shifted every cycle, so it leaves after the latency with or without a valid word. The tag loads with the data. A reset clears every valid and eos stage, so the words in flight are dropped and the outputs are idle from the cycle after reset is sampled. A word presented in the first cycle after reset is taken. No datapath register is reset.
 
 Size and timing
----------------
+~~~~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -171,7 +171,7 @@ Size and timing
 We synthesized the whole decoder at the ASAP7 slow corner with RVT cells and the 2.083 ns clock. It came to 220,084 registers and 1.51 million cells (0.195 square millimetres). That is fewer registers than written, because synthesis removes the last iteration's messages and parity posteriors and the constant high bits of the first layer stages. The clock was met on the synthesis layout estimate, with the worst path in the min tree of the second stage, and a build for speed was estimated at about 1 ns to spare. No layout has been run. Each stage enable fans out to about 12,000 flops and will need a buffer tree or clock gates.
 
 Verification
-------------
+~~~~~~~~~~~~
 
 The bench in ``dv/units/ldpc`` compares every valid word bit-exactly with the reference model (``bfec_ldpc_decode``, over DPI). It drives segments of back-to-back words and segments with 20% to 70% gaps, unknown data in the gaps, random ``eos`` pulses, and one reset in mid-traffic followed by a word in the first cycle after it. Every cycle ``o_valid`` and ``o_eos`` are compared with the inputs one latency earlier, and every valid word's tag, posteriors, hard decisions and unsatisfied counts with the expected values. The package test works from ``bfec_ldpc_pkg`` alone.
 

@@ -1,12 +1,12 @@
 Outer decoder
-=============
+-------------
 
 ``bfec_outer_dec`` decodes the 16 outer BCH codewords of every block that the window drains. It takes two block rows a cycle, computes the syndromes ``S1``, ``S3``, ``S5`` and ``S7`` of each codeword over its 16 row pairs, solves the key equation, finds the roots of the error locator without a Chien search and returns up to four bit positions, or failure, for each codeword. One codeword every 16 cycles is sustained with no idle cycle between blocks, nothing stalls, and the result of codeword ``m`` leaves exactly 47 cycles after the cycle that carries its last row pair (pair ``16m + 15``). Results therefore leave in codeword order.
 
 The code (t = 4 over GF(2^14), field polynomial x^14 + x^10 + x^6 + x + 1, n = 15,328) and the bit order are those of the interface specification, section "Outer code". Bit ``i`` of a codeword (row-major over its 32 rows, columns 0..478) is the coefficient of ``x^(15327-i)``, so its locator is ``X = alpha^(15327-i)``.
 
 Files
------
+~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -31,7 +31,7 @@ Files
      - the four blocks in a row
 
 Ports
------
+~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -66,17 +66,17 @@ Ports
 Row pairs of a codeword must arrive in order, pair ``16m`` first, with any gaps between them. A codeword opens on its first pair, so after a reset the remaining pairs of a codeword that was cut are ignored and give no result.
 
 Syndromes
----------
+~~~~~~~~~
 
 Row pair ``q`` of a codeword (``q = pair mod 16``) holds bits ``958q`` to ``958q + 957``, row ``2q`` first. Bit ``l`` of the pair contributes ``alpha^(j(957-l))`` to ``Sj``, so every syndrome bit of the pair is the parity of the pair's bits under a constant 958-bit mask (56 masks, built at elaboration). The pair's contribution is registered, and the next stage accumulates ``acc = acc alpha^(958j) + V`` by Horner's rule, starting afresh on pair 0. After pair 15 the accumulator holds the four syndromes of the codeword.
 
 Key equation
-------------
+~~~~~~~~~~~~
 
 The solver is the inversionless Berlekamp-Massey algorithm. With ``S2i = Si^2`` every discrepancy of an even step is zero, so only the four odd steps ``r = 1, 3, 5, 7`` are built. Each computes the discrepancy ``delta`` over ``S1..S8`` and then ``Lambda' = gamma Lambda + delta C``, where the correction polynomial ``C`` is kept already multiplied by ``x``. On a length change ``C`` becomes ``x^2 Lambda``, ``gamma`` becomes ``delta`` and ``L`` becomes ``r - L``; otherwise ``C`` becomes ``x^2 C``. Step 1 has no multiply and takes one stage; the other three take two each (discrepancy, then update). The result is ``Lambda(x) = c prod(1 + X x)`` with ``c != 0`` and the register length ``L <= 4``. Polynomials are kept to degree 4, which is exact because every term past ``L`` is zero whenever it is used.
 
 Roots
------
+~~~~~
 
 The roots are found as the solutions of an affine equation ``g4 z^4 + g2 z^2 + g1 z = g0``, whose left side is linear over GF(2). The degree sets up a quartic ``f(x)`` whose nonzero roots, less one padding root for degree 2, are the locators:
 
@@ -101,14 +101,14 @@ When ``f3 = 0`` the quartic is already affine and ``g = f``. Otherwise the solve
 The equation is solved by column elimination over GF(2). Fourteen columns hold pairs ``(v, L(v))``, starting from the basis ``alpha^i``, and a particular solution ``(u, g0 + L(u))`` starts from ``u = 0``. For each output bit in turn, the lowest unused column with that bit set becomes the pivot and is added to every other unused column and to the residual that have the bit set. At the end the unused columns are a basis of the kernel, and a zero residual means ``u`` solves the equation. Two steps run in each stage. Four roots need a kernel of dimension 2 (``L >= 2``), the one root of ``L = 1`` a kernel of dimension 1.
 
 Positions
----------
+~~~~~~~~~
 
 The up to four solutions ``u + a k1 + b k2`` go down one root lane, one a cycle, because codewords come only every 16 cycles. In the lane ``1/z = (z^8191)^2`` is formed when the solver shifted, and the locator ``x = e + 1/z`` (or ``x = z``). Zero and, for ``L = 2``, the root ``Lambda1/Lambda0`` (found as ``Lambda0 x = Lambda1``) are dropped.
 
 The discrete log uses the factors of 16383 = 3 x 43 x 127. The lane raises ``x`` to ``x^5461``, ``x^381`` and ``x^129``, which lie in the subgroups of order 3, 43 and 127, in five stages. Each power is matched against a table of its subgroup (3, 43 and 127 entries), and the match selects the term of ``15327 - e mod 16383`` that belongs to that residue by the Chinese remainder theorem (the constant 15327 rides on the first term). The three terms are summed modulo 16383. A result above 15327 is an exponent past the kept bits, and zero matches no entry.
 
 Failure
--------
+~~~~~~~
 
 The codeword fails, with ``count`` and every position zero, when
 
@@ -120,7 +120,7 @@ The codeword fails, with ``count`` and every position zero, when
 ``L = 0`` means every syndrome is zero, and the codeword is clean. Every success returns a pattern whose syndrome is the codeword's syndrome, so, as with the component decoder, five or more errors give a failure or a miscorrection, and the tests require the reference model to agree in both cases.
 
 Pipeline and latency
---------------------
+~~~~~~~~~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -149,7 +149,7 @@ The solution set is held in the root lane while its four solutions are fed, and 
 A trial synthesis of the decoder at the slow corner (RVT, SS) gave about 69,000 cells with 6,500 flops and an area of about 7,800 um^2, and the 2.083 ns clock was met by the synthesis estimate. The 56 syndrome XOR trees over 958 bits and the elimination stages are most of it.
 
 Choices
--------
+~~~~~~~
 
 - Berlekamp-Massey rather than a closed-form t = 4 Peterson solution, because the closed forms need separate branches for ``S1 = 0`` and for every singular determinant.
 - An affine solver by elimination rather than tables, because any table over GF(2^14) has 16,384 entries. Degree 2 is folded into the same solver by padding rather than given a half-trace path of its own.
@@ -157,7 +157,7 @@ Choices
 - Only ``f3 = Lambda1`` is inverted, and only as ``x^(-1/2)``, which serves both the shift and, through a squaring, every ``1/z`` of the lane.
 
 Verification
-------------
+~~~~~~~~~~~~
 
 The unit tests are in ``dv/units/outer``. The testbench encodes every codeword itself, with random information bits and a systematic division by ``GEN_OUTER``, and requires the model's ``bfec_outer_syndromes`` of each clean codeword to be zero, which ties the bit order of the tests to the generator polynomial. Errors are added to the information region of every codeword, and random bits are flipped in columns 479..511, which must not matter. The expected result of every codeword comes from the model's ``bfec_outer_syndromes`` and ``bfec_outer_decode`` on the corrupted codeword, and patterns of four or fewer errors are also checked against the injected positions. ``o_res_valid`` must be set exactly 47 cycles after each last row pair and clear otherwise. Blocks follow each other with no idle cycle unless the test asks for gaps.
 

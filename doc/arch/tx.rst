@@ -1,12 +1,12 @@
 Transmit path
-=============
+-------------
 
 ``bfec_tx`` turns one AXI4-Stream packet of payload into one frame on the line. It builds the block row pair by row pair (header, scrambled payload, outer parity, staircase parity), encodes the four inner codewords of each pair and offers them as one line word of 1,152 hard bits, lane ``l`` in bit ``l``. Line word ``t`` of a frame carries block rows ``2t`` and ``2t+1``. When the payload keeps up and the line takes every word, a frame leaves as 256 consecutive line words with no idle cycle between frames. The path stalls end to end on ``i_line_ready`` low and on missing payload, and no data is lost or repeated.
 
 The frame, the codes and the line order are those of the interface specification, sections "Frame format", "Inner code and line order", "Staircase code" and "Outer code". This note covers how the path is built and the behaviour at its ports that the specification leaves to the transmitter.
 
 Files
------
+~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -33,7 +33,7 @@ Files
      - path reset, the blocks above, line handshake and events
 
 Ports
------
+~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -80,7 +80,7 @@ Ports
      - a packet was shorter or longer than 239 beats, one pulse per packet
 
 Behaviour at the ports
-----------------------
+~~~~~~~~~~~~~~~~~~~~~~
 
 Every packet is one frame. Payload bit ``n`` of the frame is bit ``n mod 1024`` of beat ``n div 1024``, and a frame takes 239 beats. A byte whose ``tkeep`` bit is low is taken as zero on every beat, so on the last beat of a normal packet (48 bytes kept) only the 384 payload bits count. The rules below complete the specification for the transmitter.
 
@@ -93,7 +93,7 @@ Every packet is one frame. Payload bit ``n`` of the frame is bit ``n mod 1024`` 
 A reset of the path is ``i_rst_n`` low, or ``i_tx_en`` low, which holds the transmit path alone in reset. In every cycle in which either input is low, ``o_tx_tready`` and ``o_line_valid`` are low, so no transfer takes place. Every frame that has not fully left on the line is abandoned, including one whose packet was complete, and its remaining line words never appear. After the reset the path accepts the first beat in the third cycle with both inputs high, and that beat opens a new packet and a new stream. A source that was in mid-packet must therefore restart at a packet boundary, because any beats it sends after the reset are taken as a new packet.
 
 Datapath
---------
+~~~~~~~~
 
 The path is a chain of register stages, listed below in order. The first three hold payload beats and the rest one row pair each. Datapath registers load only behind a valid bit or a handshake and have no reset. The control state, the valid bits and the credit counter are reset.
 
@@ -137,38 +137,38 @@ The path is a chain of register stages, listed below in order. The first three h
 The first line word of a frame is offered 10 cycles after the frame's first beat is accepted, with the path empty. A frame's last line word follows its beat 238 by 10 cycles at full rate.
 
 Payload and scrambler
-~~~~~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^^^^^
 
 The skid buffer takes a beat whenever it has room and raises ``o_tx_tready`` from a register. The feed stage counts beats and repairs the packet length with three states (pass, pad, drop). It scrambles a whole beat at once, because payload bit ``n`` is bit ``n`` of the frame's PRBS31 and beat ``b`` holds bits ``1024b`` to ``1024b+1023``. Each output bit is the parity of the 31-bit state under a constant mask, and the state moves on by 1,024 steps per beat through a constant 31 x 31 matrix. The state is loaded with ``prbs_seed(mfc)`` for beat 0 of every frame. Both matrices are built at elaboration by running the generator on masks.
 
 Gearbox
-~~~~~~~
+^^^^^^^
 
 A row pair takes 958 payload bits, except pair 0 (702, after the header) and pair ``16m+15`` (902, before the outer parity). No pair ends exactly on a beat boundary and no pair spans more than two beats, so the window holds two beats and a bit offset into the first. A pair is issued when the beats it needs are in the window and a credit is free. A beat leaves the window when a pair reaches its end, and the last pair of a frame retires both beats, since the frame's payload ends 384 bits into beat 238. The next frame's first beat can enter in the same cycle, so frames follow one another with no gap.
 
 The shifter is split at 32 bits over two stages, five multiplexer levels each. A single ten-level shifter with its select fan-out of about 1,000 loads per bit had almost no slack in the trial synthesis. The second stage also inserts the header and splits the 958 bits into two rows.
 
 Outer encoder
-~~~~~~~~~~~~~
+^^^^^^^^^^^^^
 
 The 32 rows of an outer codeword are its 16 row pairs. The running remainder advances by whole pairs as ``rem = rem x^958 + chunk mod GEN_OUTER``, where ``chunk`` is the pair's 958 bits at degrees 957 down to 0. The outer parity columns of the last pair are still zero when it arrives, so the remainder after that pair is the parity and is written into columns 423 to 478 of row ``32m+31`` (column ``478-d`` holds the coefficient of ``x^d``). The chunk reduction is a constant XOR network of 958 inputs, computed one stage ahead as a partial remainder per row, so the loop itself is a 56 x 56 constant matrix and two XORs. Pair ``16m`` starts the remainder from zero, so no reset is needed.
 
 Staircase encoder
-~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^
 
 The parity of row ``r`` is the remainder mod ``GEN_SC`` of the row's 479 information bits (position ``512+c`` is ``x^(511-c)``) plus the column part of code ``(i, r)``, which is column ``r`` of the previous block. Two banks of 512 x 33 accumulators keep the column parts. While block ``i`` passes, each of its bits ``B[p][c]`` adds ``x^(1023-p) mod GEN_SC`` into column ``c`` of its own bank, and row ``r`` reads column ``r`` of the other bank. The values for rows ``2t`` and ``2t+1`` are stepped from pair to pair by ``x^-2`` and reloaded at pair 0. Pair 0 also overwrites instead of adding, so the accumulators need neither reset nor clearing. For the first block of a stream the read is forced to zero.
 
 Information columns are added when the pair enters the encoder and the 33 parity columns one cycle later, once they exist. This is safe at the block boundary because pair 0 of the next block reads only columns 0 and 1, which depend on information bits alone, and parity columns are first read at pair 239. The row part is held as two partial sums per row and added to the column part in the next cycle, which keeps the XOR trees of the first stage one level shorter.
 
 Inner encoder and line buffer
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 Each parity bit is the XOR of the 16 information bits that ``check_info`` names, and the bits go to their line positions through ``info_line`` and ``PARITY_LINE``, codeword ``w`` in lanes ``288w`` to ``288w+287``. The encoder is pure wiring and four levels of XOR in front of its output register.
 
 No register inside the path waits for the line. The gearbox issues a pair only against a credit, and a credit comes back when a line word is taken. The round trip is eight cycles at full rate, so the buffer holds eight words (its head and a ring of seven) and every word issued has a place in it. ``i_line_ready`` drives only the buffer and the credit counter.
 
 Assertions
-----------
+~~~~~~~~~~
 
 The path carries concurrent assertions for the following rules.
 
@@ -181,7 +181,7 @@ The path carries concurrent assertions for the following rules.
 - The outer parity columns are empty before the outer encoder fills them, and no information bit reaching the inner encoder is unknown.
 
 Resources and timing
---------------------
+~~~~~~~~~~~~~~~~~~~~
 
 A trial synthesis of ``bfec_tx`` alone with the slow-corner RVT cells gave about 306,000 cells and 54,843 flops, and met the 2,083 ps clock by 18 ps on the layout estimate, with 40% of the period taken by each port. The tightest paths are the gating of ``o_tx_tready`` and ``o_line_valid`` by ``i_rst_n``, which runs from port to port (18 ps), the scrambler (36 ps) and the coarse shifter (46 ps). No layout was run.
 
@@ -206,7 +206,7 @@ A trial synthesis of ``bfec_tx`` alone with the slow-corner RVT cells gave about
      - about 200
 
 Verification
-------------
+~~~~~~~~~~~~
 
 The bench ``dv/units/tx/tb_tx.sv`` drives random packets and compares every line word, bit for bit, with the reference model's transmitter ``bfec_tx_frame``. The expected frame is built when a packet's first beat is accepted, from the first 239 beats of the packet with ``tkeep`` applied and zero padding, with the status seen at that handshake and the counter and start flag that the rules above give. The model is reset by the start flag, as the path is. A small C layer (``tb_tx.c``) holds the model's frame and hands it over a beat or a line word at a time, because a frame-sized DPI array unrolls into very large C++ under Verilator.
 

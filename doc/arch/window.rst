@@ -1,12 +1,12 @@
 Staircase window
-================
+----------------
 
 ``bfec_sc_window`` holds the newest staircase blocks, keeps the syndromes of their component codes, runs one decoding pass per block with ten ``bfec_bch_dec`` decoders, applies each correction to the stored bits and to the syndromes of both crossing codes, and drains every block once it is final. The pipeline never stalls. Which decodes commit depends only on the pass, the stored data and the rules below, never on gaps in the input, so the reference model can follow it cycle by cycle.
 
 Codes, blocks and sets are those of the interface specification, section "Staircase code". Code ``(i, r)`` has position ``p`` at ``B(i-1)[p][r]`` for ``p < 512`` and at ``B(i)[r][p-512]`` otherwise, and ``h(p)`` is the syndrome column ``{S5, S3, S1}`` of position ``p``.
 
 Files
------
+~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -37,7 +37,7 @@ Files
      - drain of final blocks with their row-code syndromes
 
 Storage
--------
+~~~~~~~
 
 Block ``b`` lives in slot ``b mod 7``. A slot is 32 ``fakeram7_64x256`` macros behind ``bfec_ram_sp``, one per bank. Tile ``(R, C)`` is in bank ``(R + C) mod 32`` at address ``R`` for the data plane and ``32 + R`` for the reliability plane, so a tile row or a tile column touches every bank once. One slot is being filled, five are in the window and one is being drained.
 
@@ -53,14 +53,14 @@ When both ports write one entry in a cycle, the entry takes the XOR of both. Col
 Row syndromes of the filling block ``f`` go into set ``f``. The column transfer that starts in the cycle of ``i_blk_done`` of block ``f`` goes into set ``f+1``.
 
 Blocks, sets and passes
------------------------
+~~~~~~~~~~~~~~~~~~~~~~~
 
 Indices are assigned from 0 after reset, one per ``i_blk_start`` in the cycle it is presented, and one per absent pass. When ``i_blk_done`` and ``i_blk_start`` come in the same cycle, the done belongs to the older block. Set ``i`` is valid when indices ``i-1`` and ``i`` both hold a present block and block ``i`` has neither ``sos`` nor ``start_flag``.
 
 Pass ``j`` of a present block starts at cycle ``S = T + 2``, where ``T`` is the cycle in which ``i_blk_done`` of block ``j`` is presented, but not before 256 cycles after the previous pass start. Below, ``τ`` is the cycle relative to ``S``. Pass ``j`` decodes the valid sets among ``j-3 .. j``.
 
 Issue order
------------
+~~~~~~~~~~~
 
 Decoders 0 to 4 form lane 0 and decoders 5 to 9 form lane 1. Each lane has a stream of codes, five per cycle: stream code ``k`` issues at ``τ = floor(k/5)`` on decoder ``5l + (k mod 5)``.
 
@@ -93,7 +93,7 @@ For even ``j`` the first half decodes sets ``j-2`` and ``j`` and the second ``j-
 Stripe ``q`` of a lane is stream codes ``16q .. 16q+15``. It is stripe ``q mod 32`` of its set, or a replayed stripe for ``q >= 64``. Its last code issues at ``e(q) = 3q + 3 + floor(q/5)``.
 
 Pipeline timing
----------------
+~~~~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -122,12 +122,12 @@ Pipeline timing
 The decoder latency from syndrome read to commit decision is L = 21 cycles. A read at cycle ``t`` sees every store write made up to the end of cycle ``t-1``.
 
 Memory schedule
-~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^
 
 Each stripe event opens a window of three cycles at ``e(w) + 14``: the reliability plane of stripe ``w`` is read, then the data plane of the tiles that stripe ``w-2`` flips is read and written back with the flips XORed in. Since ``e(w+1) - e(w)`` is 3 or 4, windows never overlap and a bank sees at most three accesses per window. The data write of a stripe precedes the next stripe's data read, which covers the tiles shared at the half boundary: tile ``(0, 31)`` of ``B(j-1)``, for example, is written by stripe 31 of set ``j`` and then by stripe 0 of set ``j-1`` one window later. The reliability plane is never written by the window, and its lookup uses the macro outputs in the cycle after the read.
 
 Commit rule
------------
+~~~~~~~~~~~
 
 A decode is a candidate when the decoder succeeded with at least one position and no flipped bit is reliable. A reliable flipped bit vetoes the decode. The veto is applied here, in the commit pipeline, where the stripe's reliability read lands, and not in the decoder. A candidate commits unless it is stale or refused.
 
@@ -140,14 +140,14 @@ A committing decode of code ``(i, r)`` whose read syndrome was ``S`` produces th
 The own delta is the syndrome the decode read, which equals the XOR of ``h(p)`` over its positions whenever the decoder succeeds. Since the decode is not stale, the code's syndrome becomes zero.
 
 Stale rule
-~~~~~~~~~~
+^^^^^^^^^^
 
 A delta is decided at the commit decision ``g`` of the decode that makes it and written at the cycle ``w`` in which its queue entry is written (``w >= g + 2``). A decode of code ``X`` read at ``r`` and decided at ``c`` is stale when some delta for ``X`` has ``g < c`` and ``w >= r``, or has ``g = c`` and comes from a decode earlier in the commit order. A stale decode commits nothing and is counted as stale, whatever its result.
 
 The commit order within a cycle is first-half codes before second-half codes, then decoder index. Only ``τ = 123``, the decision of the codes issued at ``τ = 102``, holds both halves. For example, ``(j, 511)`` and ``(j-1, 0)`` share bit ``B(j-1)[0][511]`` and are decided together there for even ``j``: ``(j, 511)`` commits first and stales ``(j-1, 0)``. Within one half no decode can stale another of the same cycle, because the sets of a half share no block.
 
 Delta queues
-~~~~~~~~~~~~
+^^^^^^^^^^^^
 
 Each of the 32 syndrome banks has a queue of four entries (slot, entry, 33-bit value). At the end of every cycle the oldest entry is XORed into the store. Then the deltas decided in the cycle before are added in this order: own delta of lane 0, own delta of lane 1, then the crossing targets of the bank in the order of their first delta among all candidates of that decision (deltas ordered by decoder, then by position). A delta whose target already has an entry, other than the one just written, is XORed into it, otherwise it takes a new entry at the tail. All deltas for one code therefore share one entry and one write.
 
@@ -160,31 +160,31 @@ Refusal, evaluated at each decision ``c``:
 Stale and refused candidates count in ``x`` and ``u``. A refused decode is refused whole and counted. Taking the candidates in order means that the first candidate of a cycle always fits a bank with four free entries. An unordered rule (refuse every candidate touching a full bank) was tried first and let two decodes of one cycle, with three crossing targets in one bank, refuse each other in every pass.
 
 Replays
--------
+~~~~~~~
 
 Stale decodes only occur in the second half, when their read precedes the last first-half deltas being written. A stale code of a set that the next pass decodes again waits for it. For even ``j`` the second half holds set ``j-3``, which retires after this pass, and its stale codes are replayed on lane 0 after stream code 1023.
 
 The replay list holds the stale codes of set ``j-3`` decided before ``τ = 190``. Replay stripe ``u`` is lane-0 stream stripe ``q = 64 + u`` and takes the ``u``-th stripe of set ``j-3``, in ascending order, that holds such a code. Only the stale codes of that stripe issue, and the other slots of the stripe idle. A replay stripe issues only if ``q <= 69`` (``e(q) <= 223``), which keeps the pass within 250 cycles. Each stale code of set ``j-3`` that is not replayed, including one decided at ``τ >= 190``, gives one pulse of ``o_ev_unreplayed``. The last first-half deltas are written by ``τ = 128``, so a stale code is read by then and decided by ``τ = 149``.
 
 Pass length
------------
+~~~~~~~~~~~
 
 A pass is busy up to ``τ = e(q_last) + 26``, where ``q_last`` is 63 or the last replay stripe: the last decision is at ``e + 21``, its queue entries are written by ``e + 26`` and the last data write is at ``e(q_last + 2) + 16``. Without replays a pass takes 231 cycles. Six replay stripes bring it to 250.
 
 Drain
------
+~~~~~
 
 Block ``j-4`` is final after pass ``j``. Its drain starts at ``τ = 250`` of pass ``j``: tile row ``R`` is read at ``τ = 250 + 8R``, and row pair ``p`` (rows ``2p`` and ``2p+1``) leaves at ``τ = 253 + p`` with the syndromes of codes ``(j-4, 2p)`` and ``(j-4, 2p+1)``, which are read and released at ``τ = 252 + p``. ``chk_skip`` is set when set ``j-4`` is not valid. At full rate passes start every 256 cycles and drained blocks follow each other without an idle cycle. An absent block is not drained, but its syndrome slot is released on the same schedule.
 
 The column transfer into set ``j+3``, which reuses the slot of set ``j-4``, begins no earlier than ``τ = 510`` of pass ``j`` and writes codes ``32g`` to ``32g+31`` in its cycle ``g``. The drain has released those codes at least 18 cycles earlier.
 
 Streams and absent blocks
--------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
 After ``i_eos``, and until the next ``i_blk_start``, the window runs passes with an absent newest block so that held blocks slide out. An absent pass starts at ``S`` when, in cycle ``S-1``, an ``i_eos`` has been seen after the last ``i_blk_start``, no ``i_blk_start`` is presented, no pass is running or waiting, one of the four newest indices holds a present block, and ``S`` is at least 256 cycles after the previous pass start. The absent index is assigned in cycle ``S-1``. Its set and the next set are invalid. A new stream's first block simply takes the next index, and its set is invalid because of ``sos``.
 
 Events
-------
+~~~~~~
 
 Event ports count the decisions made one cycle earlier.
 
@@ -205,7 +205,7 @@ Event ports count the decisions made one cycle earlier.
      - one pulse per stale code of the retiring set that was not replayed
 
 Assertions and proof
---------------------
+~~~~~~~~~~~~~~~~~~~~
 
 The tracker's properties are concurrent assertions in the RTL:
 
@@ -217,7 +217,7 @@ The tracker's properties are concurrent assertions in the RTL:
 ``make formal-window`` proves the lost-update freedom of a delta queue with SymbiYosys (``abc pdr``, unbounded): with four target codes and the room condition that the commit stage guarantees, the store plus the pending entries always equals the XOR of every delta pushed, each target has at most one entry, and the queue never overflows. Values are restricted to one bit, which stands for all 33 because the queue never looks at them. The same harness runs in the simulator with random deltas (``test-window-dqprops``).
 
 Verification
-------------
+~~~~~~~~~~~~
 
 The bench ``dv/units/window/tb_window.sv`` builds blocks with the reference model's ``bfec_sc_encode`` over random information, injects errors, and drives the handoff contract with full-rate timing (optionally with gaps between row pairs). Row and column syndromes come from ``bfec_sc_syndrome``. Every drained block is compared with the expected block, the drained row-code syndromes are recomputed from the drained data of this and the previous block, and no reliable bit may differ from its received value.
 
@@ -250,7 +250,7 @@ The bench ``dv/units/window/tb_window.sv`` builds blocks with the reference mode
      - the same stream with and without 30 % input gaps: identical events and drains
 
 Results
--------
+~~~~~~~
 
 .. list-table::
    :header-rows: 1
