@@ -199,6 +199,8 @@ module tb_framer;
         for (int w = 0; w < WORD_BITS / 32; w++) in_llr[w*32/LLR_W+:7] = 35'($urandom);
         @(negedge clk);
         if (out_valid !== 1'b0 && cycle > 2) fail("o_valid set in reset");
+        if ({out_eos, out_ev_lock, out_ev_loss, out_ev_slip, out_locked} !== '0 && cycle > 2)
+          fail("end of stream, an event or the lock flag set in reset");
       end
       cfg.fr_thresh = FR_THRESH_W'(thresh);
       cfg.n_lock = FR_COUNT_W'(n_lock);
