@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed against the requirements before any RTL was written, by reviewers who had no part in it and who worked concrete cases through it by reading. A second reading of the plan added the cases R1 to R5. Each row gives the failing case, its severity, the fix or the reason for none, and the test or run that covers it. A test named here that has not landed yet is marked as planned.
+The plan was reviewed against the requirements before any RTL was written, by reviewers who had no part in it and who worked concrete cases through it by reading. A second reading of the plan added the cases R1 to R5. Each row gives the failing case, its severity, the fix or the reason for none, and the test or run that covers it. Every test named here is in ``make test`` unless marked otherwise, and its status is in the README's known-issues list when it fails.
 
 .. list-table::
    :header-rows: 1
@@ -16,89 +16,89 @@ The plan was reviewed against the requirements before any RTL was written, by re
      - At 100% input valid with tready low one cycle in eight, the port carries 224 beats per 256 cycles against 239 per frame. The backlog grows 15 beats a frame and the 512-beat buffer drops frame 19, then about one in 16.
      - serious
      - None is possible with a 1,024-bit output and no input ready. The target stands and is listed as missed. Drops are whole frames and are counted, never partial or silent.
-     - ``test-top-backpressure-full`` (measures when drops start), ``test-top-backpressure-937`` and ``test-top-fullrate`` (no loss)
+     - ``test-top-bp-full`` (measures when drops start), ``test-top-bp-937`` and ``test-top-full-rate`` (no loss), ``test-out-backpressure`` and ``test-out-sustain``
    * - 2
      - An outer codeword with five or more residual errors decodes to a wrong pattern of at most four errors about 3% of the time, and the frame leaves unflagged and wrong.
      - serious
      - After outer correction every row code of the block must have a zero syndrome, from set b's final syndromes with the outer corrections of this and the previous block. Otherwise the frame is flagged. Skipped only for a block whose set was never decoded.
-     - ``test-top-los-midframe``, ``test-top-burst-outer``, the model's silent-failure count in ``make perf``
+     - ``test-top-los-midframe``, ``test-top-outer-burst``, ``test-out-errors``, the model's silent-failure count in ``make perf``
    * - 3
      - A saturated wrong-sign burst that ends on a circulant boundary converges to another codeword with saturated posteriors, so its bits are marked reliable and the veto blocks their correction.
      - serious
      - A codeword is unreliable when its own or a line neighbour's channel hard decisions fail at least ``n_burst`` checks. Convergence is not used for reliability.
-     - ``test-top-burst-boundaries``, the handoff bench's burst-rule cases
+     - ``test-top-circulant-bursts``, ``test-handoff-burst``
    * - 4
      - A client that repeats a payload equal to the alignment word XOR a fixed-seed PRBS can make the hunt lock on it.
      - serious
      - The PRBS seed is taken from the multiframe counter, so the image moves every frame.
-     - ``test-top-aw-payload``, the framer bench's alignment-like payload case
+     - ``test-top-align-like``, ``test-top-tx-align-like`` (through the transmitter), ``test-framer-fake``
    * - 5
      - Re-issuing every stale code at the end of a pass costs too many cycles, and ordering the halves by age wastes a quarter of the iterations.
      - serious
      - Halves are ordered by set parity. Stale decodes wait for the next pass, except the retiring set's, which are replayed within the 250-cycle budget. Replays that do not fit are counted.
-     - the window bench's pass-length and stale-storm cases
+     - ``test-window-storm`` (pass length 250 cycles with six replay stripes), ``test-top-pass-budget``
    * - 6
      - Holding lock until five blocks drain takes about six frames after a loss, against the three-frame relock target.
      - serious
      - The window runs passes with an absent newest block while no block arrives, and a new stream's first block takes the next index with its set invalid, so the framer never waits.
-     - ``test-top-los-relock``, the window bench's absent-block case
+     - ``test-top-los-relock``, ``test-window-streams``
    * - 7
      - An output buffer of one-beat words in one-port macros needs 1.87 accesses a cycle, and a frame ping-pong fixes that only with store and forward (about 1,840 cycles of latency).
      - serious
      - Two-beat words in eight 256 x 256 macros with a write gather and a read prefetch, cutting through.
-     - ``test-top-fullrate`` (latency at most 1,800 cycles), ``test-top-backpressure-937``
+     - ``test-top-full-rate`` (latency at most 1,800 cycles), ``test-top-bp-937``, ``test-out-fullrate``
    * - 8
      - When the transmitter restarts, the far end stays locked but the new stream's first set is decoded against the wrong block.
      - minor
      - The header carries a stream-start field, read by the handoff, and that block's set is invalid.
-     - planned: transmit restart in loopback, with the transmit path
+     - ``test-top-tx-restart``, ``test-tx-txen``
    * - 9
      - A single column accumulator cannot be emptied between row 511 and row 0 at full rate.
      - minor
      - Two alternating accumulators, transferred by XOR into a slot zeroed at release.
-     - the handoff bench, the window bench's back-to-back blocks, ``test-top-fullrate``
+     - ``test-handoff-full``, ``test-window-fullrate``, ``test-top-full-rate``
    * - 10
      - The tile shared by the last stripe of the first half and the first stripe of the second half is rewritten 3.2 cycles apart, and a read-to-write span above two cycles loses a flip.
      - minor
      - The tile's read-modify-write completes before a later stripe reads it, or the pending tile is forwarded.
-     - the window bench's shared-tile case and the tracker proof
+     - ``test-window-tiles``, the window's SVA
    * - 11
      - Codes (j,511) and (j-1,0) commit in the same cycle and share bit B(j-1)[0][511], so both would flip it.
      - minor
      - Commits are ordered, first half then decoder index, and an earlier commit's delta in the same cycle makes the later decode stale.
-     - the window bench's shared-bit case, ``test-top-crossing-pair``
+     - ``test-window-shared``, ``test-top-crossing-decodes``
    * - 12
      - The handoff's row-syndrome writes share bank ports with crossing deltas, so refusals and the decoded result depend on input valid gaps.
      - minor
      - The handoff's path never delays a crossing delta.
-     - ``test-top-gap-invariance``
+     - ``test-top-gap-invariance``, ``test-window-gaps``
    * - 13
      - The plan omitted the proof of the framer's lock hysteresis.
      - minor
      - Added.
-     - ``make formal-framer`` and the framer's SVA in simulation
+     - ``make formal-framer`` (unbounded) and the framer's SVA in every framer test
    * - R1
      - A stream's first block is protected only by its column codes and its consistency check is skipped, so a codeword with five or more residual errors can decode wrongly and leave unflagged.
      - serious
      - A stream's first frame is also flagged when any outer codeword needed more than two corrections.
-     - the output stage bench's first-frame case
+     - ``test-out-first``
    * - R2
      - A burst over one row gives 512 column codes one error each, and all 512 crossing deltas go to one code and one syndrome bank, so most commits are refused.
      - serious
      - Deltas for the same target code are XORed together within a cycle and with a queued entry, so they need one queue entry and one write.
-     - the window bench's one-row burst, ``test-top-row-burst``
+     - ``test-window-burst``, ``test-top-row-burst``, ``test-top-burst-rows``
    * - R3
      - A wrong-sign burst over the alignment word in LOCK passes the inverted test and toggles polarity for a whole frame.
      - serious
      - An inverted word is a slip only when codewords 1 to 3 of the frame's first word also fail more than half of their checks.
-     - the framer bench's burst-over-word case, ``test-top-burst-aw``
+     - ``test-framer-burst``, ``test-framer-slip``, ``test-top-first-codeword-burst``
    * - R4
      - A saturated burst over one information circulant is a codeword, so no check fails, its bits are marked reliable and their correction is vetoed.
      - serious
      - Line order walks across the eight circulants and sends the parity in mid-codeword. Every run of 10 or more inverted LLRs inside a codeword fails at least 8 checks, the default ``n_burst``.
-     - the inner decoder's package test (every run), ``test-top-burst-circulant``
+     - ``test-ldpc-pkg`` (every run of 10 or more), ``test-top-circulant-burst``
    * - R5
      - A 16-bit burst over the stream-start flag fakes a stream start and disables a whole set.
      - serious
      - A start is sent as 0101 and accepted with at most three mismatches, which no contiguous inversion of a zero field produces.
-     - the handoff bench's start-flag cases, ``test-top-burst-start``
+     - ``test-handoff-start``, ``test-top-start-field-burst``
