@@ -1,7 +1,7 @@
 Top-level verification
 ======================
 
-The top-level testbench drives ``bfec_top`` the way the equalizer would and takes its payload the way the client mapper would. Frames come from the reference model's transmitter (``dv/model``, reached over DPI). They pass through the model's AWGN channel or a noise-free channel and then through a channel-impairment injector, and are driven into ``i_llr`` in line order. An AXI4-Stream sink takes the output with programmable backpressure and checks the handshake and the framing. A scoreboard compares every output frame with the payload that was sent and with the frame the model's receiver releases for the same input. The testbench is plain SystemVerilog (``dv/tb``), one module and two packages, and also compiles under Verilator for the coverage runs.
+The top-level testbench drives ``bfec_top`` the way the equalizer would, takes its payload the way the client mapper would and programs it over APB the way software would. Frames come from the reference model's transmitter (``dv/model``, reached over DPI), or in the loopback cases from the design's own transmit path. They pass through the model's AWGN channel or a noise-free channel and then through a channel-impairment injector, and are driven into ``i_llr`` in line order. An AXI4-Stream sink takes the output with programmable backpressure and checks the handshake and the framing. A scoreboard compares every output frame with the payload that was sent and with the frame the model's receiver releases for the same input. The testbench is plain SystemVerilog (``dv/tb``), one module and two packages, and also compiles under Verilator for the coverage runs.
 
 Testbench
 ---------
@@ -88,10 +88,40 @@ So a noise-free test, and any impairment marked as recoverable, requires every f
 
 The model's frame-level receiver (``bfec_rx_push_word``, ``bfec_rx_pop_frame``) is fed every valid word the design gets, with the default configuration. It has no output buffer, so its frames are paired with the design's in order, skipping one model frame for each drop the scoreboard counted. Every pair must agree on ``tuser`` and on every payload bit, and on the multiframe counter when neither is flagged. At the end of a run the model is flushed, and a design frame without a model frame is an error.
 
+A frame that the framer walk expects but the design never releases is an error, and the model's frame for it is skipped in the pairing, so that one missing frame does not shift every later pair. A frame lost in a reset of the receive path (below) must not come out at all.
+
+Register port
+~~~~~~~~~~~~~
+
+An APB4 master in the testbench module runs transfers from a queue, back to back when several are queued. Tests reach it through tasks that read, write, expect a value or expect a refusal. It drives the bus on the falling clock edge, so that a transfer lands in a known cycle relative to the stimulus. It holds the access phase until ``PREADY`` is high and returns ``PRDATA`` and ``PSLVERR``, and more than 16 wait states out of reset is an error. A transfer can also be queued to start in the first cycle after reset, or with its setup phase in the last reset cycle. Register offsets, reset values and writable bits are typed into ``bfec_tb_pkg`` from the register tables of the interface specification.
+
+Counters are compared once the input has ended and the output has been idle for 1,500 cycles, so every event has reached its counter. A counter read under traffic is placed in the middle of an output packet, at least 60 beats away from any ``tlast``, where the count of frames seen at the port is unambiguous.
+
+Transmit side and loopback
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In the loopback cases an AXI4-Stream master offers each frame's payload to the transmit port as 239 beats, holds every beat until it is taken, and leaves out a beat at a set rate. The first packet is already offered before ``TX_EN`` is set, so a beat taken too early would show. Line words are taken with ``i_line_ready`` high at a set rate. Every 256 line words form a frame, which must equal bit for bit the line that ``bfec_tx_frame`` gives for the same payload, status byte, multiframe counter (0 at each stream start) and stream-start flag. The line frame then goes through the channel and the injector into ``i_llr`` like any other, one frame behind the line.
+
+In every cycle with ``i_rst_n`` low or ``TX_EN`` clear, ``o_tx_tready`` and ``o_line_valid`` must be low, and in the cases without the transmit path they must stay low throughout. When ``TX_EN`` is cleared in the middle of a packet, the source drops that packet and starts the next frame's packet once ``TX_EN`` is set again. The frames not fully sent on the line are then expected never to come out, and the receiver is given only whole line frames, because a frame cut short on the line is a loss of signal to it, which the loss cases cover.
+
+Resets and enables
+~~~~~~~~~~~~~~~~~~
+
+Reset is driven by the per-cycle process, and every case drives its first LLR word in the first cycle after reset. When a case resets the design in mid-traffic, the old stream's scoreboard is closed with the frames not yet out counted as lost. A new stream, model instance and sink then take over before reset ends.
+
+Clearing ``RX_EN`` is a ``CTRL`` write whose completion the master passes to the stimulus in its access phase. From the cycle in which the new value applies, the sink accepts only the beat that was already offered and one closing beat (``tlast`` and ``tuser`` set, ``tkeep`` all ones, zero data), words are no longer given to the model, and frames still in the receive path are marked lost. Setting ``RX_EN`` again is timed so that the word in the first cycle it applies carries the start of a frame. A new model instance takes the words from there on, and the framer walk restarts the hunt at that frame.
+
 Watchdog, reset and latency
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A run fails when no beat is accepted for a set number of cycles (8,000 by default, more where the test stops the input for long). The design starts from a random state of every flop below ``bfec_top``, and reset is held for 8 cycles. Assertions are on. Latency is counted from the clock edge that samples a frame's last input word to the edge that accepts its ``tlast`` beat, and every run reports its minimum, mean and maximum.
+A run fails when no beat is accepted for a set number of cycles (8,000 by default, more where the test stops the input for long). The design starts from a random state of every flop below ``bfec_top``, and reset is held for 8 cycles. Assertions are on. Besides the handshake assertions of the sink, four concurrent assertions watch the register port and reset:
+
+- ``PREADY`` is high exactly in the cycle after a setup phase, with ``i_rst_n`` high in both cycles,
+- ``PRDATA`` and ``PSLVERR`` are known whenever ``PREADY`` is high,
+- ``o_irq`` is never unknown once reset has reached every flop,
+- in a cycle after one with ``i_rst_n`` low, ``o_rx_tvalid``, ``o_tx_tready``, ``o_line_valid``, ``PREADY`` and ``o_irq`` are low.
+
+Latency is counted from the clock edge that samples a frame's last input word to the edge that accepts its ``tlast`` beat, and every run reports its minimum, mean and maximum.
 
 A test prints ``TEST PASSED`` only when its checks all held, at least one check ran, and the watchdog did not fire.
 
@@ -174,10 +204,37 @@ Each case is a make target ``test-top-<case>``. The long throughput runs use ``T
      - both codewords of row 250 of frame 6 inverted
      - every frame recovered
    * - ``counters``
-     - 8 frames
-     - frame, drop, flip and lock counters over APB
+     - 10 frames with a slip over exactly frames 4 and 5 and the client stalled for 700 cycles after the second frame out, with a BER window of 4 frames. Then 6 frames at AWGN 1e-2, twice from reset, without and with bursty gaps
+     - noise-free run: no inner, staircase or outer correction, veto, refusal, stale or unreplayed decode or check failure, frames out, flagged and dropped as seen at the AXI port, one lock, no loss, two slips, no counter discontinuity, and ``RX_STATE``, ``RX_HEADER``, ``BER_STATUS``, ``BER_COUNT`` and ``IRQ_STATUS`` as the run implies. AWGN runs: every counter equal to the model's receiver or to the AXI port, and identical without and with gaps
+   * - ``apb-access``
+     - 10 frames. Every register read back to back from the first cycle after reset, accesses under traffic, then a read whose access phase is the first cycle after a second reset
+     - reset values with no wait state, a read right after a write sees it, byte strobes, refused accesses (unmapped, misaligned, read-only) with ``PSLVERR``, zero data and no effect, write-one-to-clear, ``CNT_FRAME_OUT`` in mid-packet before and after a clear, one wait state over the end of reset
+   * - ``rx-disable``
+     - 18 frames, ``tready`` low one cycle in eight. ``RX_EN`` cleared in frame 10 in the middle of an output packet with a beat waiting, and set again so that the word holding the start of frame 12 goes in the first cycle it applies
+     - the waiting beat and one closing beat, then nothing until relock, ``RX_STATE`` clear meanwhile, lock on frame 13, every frame after relock correct
+   * - ``reset-midtraffic``
+     - 12 frames, ``i_rst_n`` low for 8 cycles in the middle of an output packet, then a new stream with frame 0 at lane 0 of the word in the first cycle after reset
+     - frames out before the reset correct, registers at their reset values in the first cycle after it, lock on frame 1 of the new stream, every frame from there on correct
+   * - ``irq-loss``
+     - 14 frames, loss of signal over exactly frames 5 to 8, ``IRQ_ENABLE.LOSS`` set
+     - ``o_irq`` low until the missed alignment word of frame 8 and high within 64 cycles of it, then cleared in the cycle after a write of 1 with the byte strobe and not by other writes. Relock on frame 10 sets ``LOCK``, which raises ``o_irq`` only once enabled. At every ``IRQ_STATUS`` read ``o_irq`` equals the enabled status bits
+   * - ``loopback``
+     - 12 frames through the transmit path, payload beats offered 90% of cycles, ``i_line_ready`` high 95%
+     - every line frame bit-exact with the model's transmitter, ``o_tx_tready`` low until ``TX_EN`` applies, every received frame correct, ``RX_HEADER`` holding the last frame's counter
+   * - ``loopback-awgn``
+     - 10 frames through the transmit path, AWGN 5e-3
+     - as ``loopback``
+   * - ``tx-restart``
+     - 14 frames through the transmit path, ``TX_EN`` cleared once frame 5 has left on the line, and set again
+     - frame 6 opens a new stream (start field set, counter 0), the receiver stays locked, every frame correct
+   * - ``tx-cut``
+     - 14 frames through the transmit path, ``TX_EN`` cleared at beat 100 or later of frame 6's packet with a line frame part-way out, and set again
+     - the frames not fully sent are abandoned, frame 7 opens a new stream (start field set, counter 0) from its first beat, the receiver stays locked, every frame it gets is correct
+   * - ``tx-align-like``
+     - ``align-like`` through the transmit path, the receiver starting at word 10 of frame 0
+     - lock on frame 3 after the false hunt, every frame correct
 
-The design-review findings are covered as follows: 1 by ``full-rate``, ``bp-full`` and ``bp-937``, 2 by ``los-midframe`` and ``outer-burst``, 3 by ``circulant-bursts``, 4 by ``align-like``, 5 by ``pass-budget``, 6 by ``los-relock``, 7 by the latency check of ``full-rate``, 11 by ``crossing-decodes`` and 12 by ``gap-invariance``.
+The design-review findings are covered as follows: 1 by ``full-rate``, ``bp-full`` and ``bp-937``, 2 by ``los-midframe`` and ``outer-burst``, 3 by ``circulant-bursts``, 4 by ``align-like`` and ``tx-align-like``, 5 by ``pass-budget``, 6 by ``los-relock``, 7 by the latency check of ``full-rate``, 8 by ``tx-restart`` and ``tx-cut``, 11 by ``crossing-decodes`` and 12 by ``gap-invariance`` and the AWGN runs of ``counters``.
 
 Cover points
 ------------
@@ -202,16 +259,19 @@ The covergroups of the testbench module are sampled as follows.
    * - ``cg_frame``
      - every output frame
      - ``tuser``, first frame after a drop
+   * - ``cg_apb``
+     - every APB transfer
+     - read or write crossed with the access type (RO, RW, W1C, CLR, unmapped) and ``PSLVERR``, and wait states (0, 1)
 
 Running
 -------
 
-``make test-top-<case>`` builds the reference model library and runs one case, with its log in ``build/logs/top-<case>.log``. ``make test`` runs them with every other test. A run ends with a summary: frames built, words and gap cycles driven, frames out, flagged and dropped (with the first dropped frame), beats and stalled cycles, frames compared with the model, the latency figures, and the impairments applied. For a debug run, the plusargs ``+frames=N`` and ``+watchdog=N`` override a case's frame count and watchdog limit.
+``make test-top-<case>`` builds the reference model library and runs one case, with its log in ``build/logs/top-<case>.log``. ``make test`` runs them with every other test. A run ends with a summary: frames built, words and gap cycles driven, frames out, flagged and dropped (with the first dropped frame), beats and stalled cycles, frames compared with the model, the latency figures, the impairments applied, and in loopback the beats, line words and line frames of the transmit path. For a debug run, the plusargs ``+frames=N`` and ``+watchdog=N`` override a case's frame count and watchdog limit. Debug plusargs go in ``TOP_ARGS``. ``+rel_thresh=N`` sets the reliability threshold of the design, written to ``REL_CFG`` in the first cycle after reset, and of the model. With ``make test-top-counters TOP_ARGS=+trace_window``, the AWGN runs of ``counters`` pause the input after the first codeword of every frame and print the staircase flip, stale and refused counts of the design and the model once the pass of the previous block has ended on both sides. A payload difference from the model of 8 bits or fewer is listed bit by bit, with block row, column and outer codeword.
 
 Results
 -------
 
-We ran the 24 cases on the integrated design with four runs in parallel on a shared eight-core machine. The design was still changing during the run, so the table is a snapshot. On a quiet machine the simulator runs the full design at about 700 cycles a second (``row-burst``, about 4,700 cycles, took 10 s with compilation), and at about a fifth of that with the machine fully loaded, which is when the times below were taken.
+We ran the 33 cases with ``make -k -j3`` and the target of each case, on a shared eight-core machine, against the design as committed with its transmit path, window and register map. The whole run took 10 minutes of wall time. Times include compilation (about 2 s) and were taken at a machine load between 15 and 30, which slows the simulator to a half or a third of its quiet speed of about 700 cycles a second.
 
 .. list-table::
    :header-rows: 1
@@ -223,60 +283,100 @@ We ran the 24 cases on the integrated design with four runs in parallel on a sha
      - Note
    * - ``noise-free``
      - pass
-     - 128
-     - latency 1,638 cycles
+     - 41
+     - 10 frames out, latency 1,638 cycles
    * - ``awgn-1e3``, ``awgn-5e3``, ``awgn-1e2``
      - pass
-     - 51 to 60
+     - 39 to 48
      - no frame flagged
    * - ``gaps-random``
      - pass
-     - 125
-     -
+     - 51
+     - latency 2,059 to 2,189 cycles with 70% input valid
    * - ``full-rate``
      - pass
-     - 178
+     - 94
      - 38 frames, latency 1,638 cycles for every frame
    * - ``bp-full``
      - pass
-     - 103
-     - first drop at frame 16, 14 frames after lock
+     - 65
+     - 2 whole frames dropped, the first at frame 16, 14 frames after lock
    * - ``bp-937``
      - pass
-     - 151
+     - 70
      - 38 frames, no loss
    * - ``duty-874``, ``pass-budget``, ``gap-invariance``
      - pass
-     - 95 to 163
+     - 36 to 65
      -
    * - ``slip``, ``burst-rows``, ``crossing-decodes``, ``align-like``
      - pass
-     - 51 to 93
+     - 42 to 50
      -
-   * - ``los-relock``
-     - fail
-     - 139
-     - frame 4, just before the loss, is flagged by the design and not by the model, and flagged frame 5 differs from the model in 1 payload bit
-   * - ``los-midframe``
-     - fail
-     - 133
-     - flagged frames 4 and 6 each differ from the model in 2 payload bits
+   * - ``los-relock``, ``los-midframe``
+     - pass
+     - 48, 64
+     - every frame, flagged ones included, equal to the model's
    * - ``outer-burst``, ``circulant-bursts``
      - pass
-     - 93 to 149
+     - 62, 70
      -
-   * - ``first-codeword-burst``, ``circulant-burst``, ``start-field-burst``, ``row-burst``
+   * - ``first-codeword-burst``, ``start-field-burst``, ``row-burst``
      - pass
-     - 65 to 81
+     - 35 to 40
      -
+   * - ``circulant-burst``
+     - fail
+     - 37
+     - frames 6 and 7 flagged, by the design and the model alike (below)
    * - ``counters``
      - fail
-     - 63
-     - the register map is not in the interface specification
+     - 73
+     - noise-free run passes. AWGN runs: ``CNT_REFUSED`` 0 and ``CNT_STALE`` 3 where the model counts 3 and 5, identical without and with gaps, every other counter equal to the model
+   * - ``apb-access``
+     - pass
+     - 38
+     -
+   * - ``rx-disable``
+     - fail
+     - 42
+     - a data beat after the waiting one before the closing beat, and relock one frame late (below)
+   * - ``reset-midtraffic``
+     - fail
+     - 81
+     - lock on frame 2 of the new stream instead of frame 1 (below)
+   * - ``irq-loss``
+     - pass
+     - 59
+     - ``o_irq`` 10 cycles after the word that completes the missed alignment word
+   * - ``loopback``, ``loopback-awgn``
+     - pass
+     - 80, 69
+     - 20 and 17 line frames bit-exact with the model, ``o_tx_tready`` high 2 cycles after ``TX_EN`` applies
+   * - ``tx-restart``, ``tx-align-like``
+     - pass
+     - 75, 70
+     -
+   * - ``tx-cut``
+     - fail
+     - 36
+     - a word of the abandoned frame leaves on the line after ``TX_EN`` is set again (below)
 
-With ``TOP_LONG_FRAMES=110`` (three runs in parallel), ``full-rate`` released 108 frames, all correct, each with a latency of 1,638 cycles, ``bp-937`` released 108 frames with no loss, and ``bp-full`` released 101 frames and dropped 7 whole frames, the first at frame 16. Each took 80 to 88 s.
+With ``make -k -j3 test-top-full-rate test-top-bp-full test-top-bp-937 TOP_LONG_FRAMES=110``, ``full-rate`` released 108 frames, all correct, each with a latency of 1,638 cycles, ``bp-937`` released 108 frames with no loss, and ``bp-full`` released 101 frames and dropped 7 whole frames, the first at frame 16. Each took about 150 s.
+
+Failures
+~~~~~~~~
+
+- ``circulant-burst``. Inverting all 32 information bits of one circulant gives another inner codeword with every check satisfied, so the burst rule does not fire and the 32 wrong bits leave the inner decoder saturated and reliable. With ``REL_CFG.THRESH`` at its reset value of 24 the column codes that would correct them are vetoed, and frames 6 and 7 come out flagged, in the design and in the model. With ``TOP_ARGS=+rel_thresh=64``, where no bit is reliable, the case passes in both. It stays as it is until the architecture settles whether this burst must be recovered.
+- ``counters``. In the AWGN runs (seed 161, stream from LLR 2,637 of frame 0, lock on frame 2), ``TOP_ARGS=+trace_window`` shows the first difference in the pass of block 4. There the model refuses 3 candidates and the design none, and the design has flipped 357 bits where the model has 351. The flip counts meet again after block 6. The design counts stale decodes in the passes of blocks 4 (2) and 10 (1), the model in those of blocks 4 (2), 5, 6 and 10 (1 each). Every output payload and flag is equal in both.
+- ``rx-disable``. ``RX_EN`` is cleared from cycle 2,632, with beat 177 of a packet waiting since cycle 2,631. The sink takes it in cycle 2,632, and in cycle 2,633 the design offers data beat 178 before the closing beat. ``RX_EN`` is set again from cycle 3,079, whose word holds the start of frame 12 at lane 541 and its whole alignment word. The design locks on frame 14 and the model on frame 13.
+- ``reset-midtraffic``. ``i_rst_n`` is low in cycles 2,718 to 2,725. The new stream's frame 0 starts at lane 0 of the word in cycle 2,726, the first after reset. The model locks on frame 1 and the design on frame 2, so the design did not see that word. With the ``rx-disable`` results, the receive path appears to enter and leave reset one cycle after the cycle the specification gives.
+- ``tx-cut``. ``TX_EN`` is cleared from cycle 1,662, with 99 words of line frame 6 sent. After ``TX_EN`` is set again, the first line word is word 99 of the abandoned frame 6, and frame 7 (stream start, counter 0) follows one word late. Every later line frame is shifted by one word, so the receiver loses lock once and relocks, and the frames it releases meanwhile are flagged.
 
 Not checked yet
 ---------------
 
-- The counters are read over APB, and the register map is not in the interface specification yet. ``counters`` therefore fails, and the checks that need a counter (flips on noise-free input, drops counted, counters identical with and without gaps) wait for it.
+- A counter reaching 0xFFFFFFFF, ``IRQ_STATUS.SATURATED``, and the simultaneous requests of the register specification that need an event in an exact cycle (a counter cleared in the cycle it counts, a ``BER_CFG`` write at the end of a window). The testbench does not see the internal event timing that these need.
+- ``OVERLOAD``, ``MFC_JUMP``, ``CHK_FAIL`` and ``TX_LEN`` as interrupts, and transmit packets that are short or long, with ``i_tx_tkeep`` bytes low, or whose status byte changes between packets.
+- A global reset while the transmit path runs, and the receiver's view of a line frame cut short by ``TX_EN``.
+- ``RX_EN`` cleared between output packets, where no closing beat is due.

@@ -9,10 +9,13 @@ module bfec_tb;
   localparam int unsigned RESET_CYCLES = 8;
   localparam int unsigned TAIL_FRAMES = 8;  // frames sent after the last checked one
   localparam int unsigned LONG_FRAMES_DEF = 40;
+  localparam int unsigned APB_WAIT_LIMIT = 16;  // the register file has no wait states
+  localparam int unsigned IRQ_LATENCY_MAX = 64;  // testbench bound, word to o_irq
+  localparam int unsigned STALL_CYCLES = 700;  // client stall that forces output-buffer drops
 
   // DESIGN
   logic clk;
-  logic rst_n;
+  logic rst_n = 1'b0;
   logic llr_valid;
   llr_word_t llr_word;
   logic rx_tvalid;
@@ -21,9 +24,21 @@ module bfec_tb;
   keep_t rx_tkeep;
   logic rx_tlast;
   logic rx_tuser;
+  logic tx_tvalid;
   logic tx_tready;
+  beat_t tx_tdata;
+  keep_t tx_tkeep;
+  logic tx_tlast;
   logic line_valid;
+  logic line_ready;
   logic [LANES-1:0] line_bits;
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [11:0] paddr;
+  logic [31:0] pwdata;
+  logic [3:0] pstrb;
+  logic [2:0] pprot;
   logic pready;
   logic [31:0] prdata;
   logic pslverr;
@@ -40,21 +55,21 @@ module bfec_tb;
       .o_rx_tkeep(rx_tkeep),
       .o_rx_tlast(rx_tlast),
       .o_rx_tuser(rx_tuser),
-      .i_tx_tvalid(1'b0),
+      .i_tx_tvalid(tx_tvalid),
       .o_tx_tready(tx_tready),
-      .i_tx_tdata('0),
-      .i_tx_tkeep('0),
-      .i_tx_tlast(1'b0),
+      .i_tx_tdata(tx_tdata),
+      .i_tx_tkeep(tx_tkeep),
+      .i_tx_tlast(tx_tlast),
       .o_line_valid(line_valid),
-      .i_line_ready(1'b1),
+      .i_line_ready(line_ready),
       .o_line_bits(line_bits),
-      .i_psel(1'b0),
-      .i_penable(1'b0),
-      .i_pwrite(1'b0),
-      .i_paddr('0),
-      .i_pwdata('0),
-      .i_pstrb('0),
-      .i_pprot('0),
+      .i_psel(psel),
+      .i_penable(penable),
+      .i_pwrite(pwrite),
+      .i_paddr(paddr),
+      .i_pwdata(pwdata),
+      .i_pstrb(pstrb),
+      .i_pprot(pprot),
       .o_pready(pready),
       .o_prdata(prdata),
       .o_pslverr(pslverr),
@@ -67,48 +82,106 @@ module bfec_tb;
   end
 
   // RUN STATE
+  // Cycle n is the one that ends with the n-th rising edge. The per-cycle block samples the
+  // outputs of cycle n at that edge and drives the inputs of cycle n+1. At a falling edge,
+  // cycle still holds the number of the previous cycle.
   tb_cfg cfg;
   tb_source source;
   tb_driver driver;
   tb_sink sink;
   tb_scoreboard board;
+  tb_tx tx;
   longint cycle = 0;
   bit running = 0;
   int unsigned idle_cycles;
   bit watchdog_fired = 0;
+  int unsigned reset_left = 0;  // reset cycles still to drive
+  longint reset_release_cycle = -1;  // first cycle after the last reset
+  bit feed_model = 1;  // the words driven reach the design's receive path
+  bit discard_done;
+  bit tx_idle_error = 0;
+  bit armed = 0;  // reset has reached every flop, whatever the random initial state
+  longint irq_rise = -1;  // first cycle with o_irq high since irq_rise was cleared
+  int unsigned total_errors = 0;
+  longint unsigned total_checks = 0;
   int unsigned own_errors = 0;
   longint unsigned own_checks = 0;
   longint unsigned signature[$];  // payload hash and flag of every output frame of a run
 
-  // PER CYCLE: drive a word, take a beat, watch for progress
+  // PER CYCLE: reset, drive a word, take a beat, watch for progress
   always @(posedge clk) begin
     llr_word_t word;
     int ended;
+    int aligned;
+    bit in_reset;
     bit user;
     bit waited;
     longint unsigned hash;
     cycle++;
-    if (running) begin
-      if (!driver.done() && driver.valid_next()) begin
-        driver.next_word(word, ended);
-        board.model.push(word);
+    if (cycle >= 2) armed <= 1'b1;
+
+    in_reset = reset_left > 0;
+    if (in_reset) reset_left--;
+    if (!in_reset && !rst_n) reset_release_cycle = cycle + 1;
+    rst_n <= !in_reset;
+
+    // transmit path, and in loopback the line words it sends
+    if (running && cfg.loopback) begin
+      tx.step(cycle, rst_n !== 1'b1, tx_tready, line_valid, line_bits);
+      tx_tvalid  <= tx.tvalid && !in_reset;
+      tx_tdata   <= tx.tdata;
+      tx_tkeep   <= tx.tkeep;
+      tx_tlast   <= tx.tlast;
+      line_ready <= tx.line_ready;
+    end else begin
+      tx_tvalid  <= 1'b0;
+      tx_tdata   <= '0;
+      tx_tkeep   <= '0;
+      tx_tlast   <= 1'b0;
+      line_ready <= 1'b1;
+      if (armed && !tx_idle_error && (tx_tready !== 1'b0 || line_valid !== 1'b0)) begin
+        tx_idle_error = 1;
+        own_errors++;
+        $error("o_tx_tready %b, o_line_valid %b with TX_EN clear", tx_tready, line_valid);
+      end
+    end
+
+    if (running && !in_reset) begin
+      if (!driver.waiting() && !driver.paused() && driver.valid_next()) begin
+        driver.next_word(word, ended, aligned);
+        if (feed_model) board.model.push(word);
         llr_valid <= 1'b1;
         llr_word  <= word;
         if (ended >= 0) source.frames[ended].last_input_cycle = cycle + 1;
+        if (aligned >= 0) source.frames[aligned].aw_cycle = cycle + 1;
       end else begin
         llr_valid <= 1'b0;
         driver.gaps++;
       end
+      rx_tready <= sink.ready_next(cycle + 1);
+    end else begin
+      llr_valid <= 1'b0;
+      rx_tready <= 1'b0;
+    end
 
+    if (irq === 1'b1 && irq_rise < 0) irq_rise = cycle;
+
+    // outputs of the cycle that just ended
+    if (running && rst_n) begin
       waited = sink.hold;
-      if (sink.sample(rx_tvalid, rx_tready, rx_tdata, rx_tkeep, rx_tlast, rx_tuser, user)) begin
+      if (sink.sample(
+              cycle, rx_tvalid, rx_tready, rx_tdata, rx_tkeep, rx_tlast, rx_tuser, user
+          )) begin
         board.frame_out(sink.beats, user, cycle);
         hash = frame_hash(sink.beats);
         signature.push_back({hash[62:0], user});
         sample_frame(user);
       end
       if (rx_tvalid && rx_tready) sample_beat(waited);
-      rx_tready <= sink.ready_next(cycle + 1);
+      if (sink.rx_off && !discard_done && cycle >= sink.off_cycle && !sink.off_pending) begin
+        board.discard_pending(cfg.rx_on_frame);
+        discard_done = 1;
+      end
 
       idle_cycles = (rx_tvalid && rx_tready) ? 0 : idle_cycles + 1;
       if (idle_cycles > cfg.watchdog && !watchdog_fired) begin
@@ -116,10 +189,6 @@ module bfec_tb;
         $error("watchdog: no output beat for %0d cycles (frame %0d next, %0d frames sent)",
                cfg.watchdog, board.next_index, source.next_frame);
       end
-    end else begin
-      llr_valid <= 1'b0;
-      llr_word  <= '0;
-      rx_tready <= 1'b0;
     end
   end
 
@@ -132,32 +201,246 @@ module bfec_tb;
     return hash;
   endfunction
 
-  // ONE RUN FROM RESET
-  task automatic run_pass(tb_cfg run_cfg);
+  // APB MASTER
+  // Transfers run back to back in the order queued. The master drives and samples on the
+  // falling edge, so a transfer lands in a known cycle relative to the stimulus, and a
+  // request starts at the first falling edge after it was queued.
+  tb_apb_req apb_queue[$];
+  event apb_done;
+
+  function automatic bit apb_may_start(tb_apb_req req);
+    if (req.queued >= $realtime) return 0;
+    if (req.start == APB_IN_LAST_RESET_CYCLE) return rst_n === 1'b0 && reset_left == 0;
+    return rst_n === 1'b1;
+  endfunction
+
+  initial begin
+    tb_apb_req req;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = '0;
+    pprot = '0;
+    forever begin
+      @(negedge clk);
+      if (apb_queue.size() == 0 || !apb_may_start(apb_queue[0])) begin
+        psel = 1'b0;
+        penable = 1'b0;
+        continue;
+      end
+
+      // setup phase
+      req = apb_queue.pop_front();
+      psel = 1'b1;
+      penable = 1'b0;
+      pwrite = req.write;
+      paddr = req.addr;
+      pwdata = req.write ? req.wdata : '0;
+      pstrb = req.write ? req.strb : '0;
+      pprot = req.prot;
+      req.setup_cycle = cycle + 1;
+      req.irq_at_setup = irq;
+
+      // access phase, held until PREADY
+      @(negedge clk);
+      penable = 1'b1;
+      while (pready !== 1'b1) begin
+        if (rst_n === 1'b1) req.waits++;
+        if (req.waits > APB_WAIT_LIMIT) begin
+          req.timeout = 1;
+          break;
+        end
+        @(negedge clk);
+      end
+      req.access_cycle = cycle + 1;
+      req.rdata = prdata;
+      req.error = pslverr;
+      req.done = 1;
+      sample_apb(req);
+      apb_act(req);
+      ->apb_done;
+    end
+  end
+
+  // Stimulus that follows a CTRL write from the first cycle the new value applies.
+  function automatic void apb_act(tb_apb_req req);
+    if (req.timeout) return;
+    case (req.action)
+      APB_RX_OFF: begin
+        feed_model = 0;
+        sink.receive_off(req.access_cycle + 1);
+      end
+      APB_RX_ON: begin
+        sink.receive_on();
+        board.restart_model();
+        feed_model = 1;
+        driver.pause_at = -1;
+      end
+      APB_TX_OFF: tx.disable_path(req.access_cycle + 1);
+      APB_TX_ON: tx.enable(req.access_cycle + 1);
+      default: ;
+    endcase
+  endfunction
+
+  function automatic tb_apb_req apb_req(bit write, logic [11:0] addr, logic [31:0] data,
+                                        logic [3:0] strb);
+    tb_apb_req req;
+    req = new(write, addr, data, strb);
+    return req;
+  endfunction
+
+  task automatic apb_post(tb_apb_req req);
+    req.queued = $realtime;
+    apb_queue.push_back(req);
+  endtask
+
+  task automatic apb_wait(tb_apb_req req);
+    while (!req.done) @(apb_done);
+  endtask
+
+  function automatic void check(bit ok, string text);
+    own_checks++;
+    if (!ok) begin
+      own_errors++;
+      $error("%s", text);
+    end
+  endfunction
+
+  function automatic void check_response(tb_apb_req req, bit error_expected);
+    string access;
+    access = $sformatf("%s %s", req.write ? "write" : "read", reg_name(req.addr));
+    check(!req.timeout, $sformatf("%s: no PREADY after %0d wait states", access, req.waits));
+    check(req.error === error_expected, $sformatf("%s: PSLVERR %b", access, req.error));
+    if (!req.write && !req.timeout)
+      check(!$isunknown(req.rdata), $sformatf("%s: unknown bits in %h", access, req.rdata));
+  endfunction
+
+  task automatic reg_read(logic [11:0] addr, output logic [31:0] data);
+    tb_apb_req req;
+    req = new(0, addr, '0, '0);
+    apb_post(req);
+    apb_wait(req);
+    check_response(req, 0);
+    data = req.rdata;
+  endtask
+
+  task automatic reg_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb = 4'hf,
+                           apb_action_e action = APB_NO_ACTION);
+    tb_apb_req req;
+    req = new(1, addr, data, strb);
+    req.action = action;
+    apb_post(req);
+    apb_wait(req);
+    check_response(req, 0);
+  endtask
+
+  task automatic reg_expect(logic [11:0] addr, logic [31:0] expected, string when);
+    logic [31:0] data;
+    reg_read(addr, data);
+    check(data === expected, $sformatf(
+          "%s: %s reads %h, expected %h", when, reg_name(addr), data, expected));
+  endtask
+
+  // An access that must fail: PSLVERR, zero read data, nothing changed.
+  task automatic reg_refused(bit write, logic [11:0] addr, logic [31:0] data);
+    tb_apb_req req;
+    req = new(write, addr, data, 4'hf);
+    apb_post(req);
+    apb_wait(req);
+    check_response(req, 1);
+    if (!write)
+      check(req.rdata === '0, $sformatf("refused read of %s returns %h", reg_name(addr), req.rdata
+            ));
+  endtask
+
+  task automatic read_counters(output logic [31:0] counts[CNT_COUNT]);
+    for (int unsigned i = 0; i < CNT_COUNT; i++)
+      reg_read(REG_CNT_INNER_CORR + 12'(4 * i), counts[i]);
+  endtask
+
+  function automatic void expect_counter(logic [31:0] counts[CNT_COUNT], logic [11:0] addr,
+                                         longint expected, string source_name);
+    logic [31:0] value;
+    value = counts[(addr-REG_CNT_INNER_CORR)/4];
+    check(longint'(value) == expected, $sformatf(
+          "%s reads %0d, %s gives %0d", reg_name(addr), value, source_name, expected));
+  endfunction
+
+  // RUN CONTROL
+  task automatic new_pass(tb_cfg run_cfg);
     cfg = run_cfg;
     source = new(cfg, cfg.frames + TAIL_FRAMES);
     driver = new(cfg, source);
     sink = new(cfg);
     board = new(cfg, source);
+    tx = new(cfg, source);
     signature = {};
+    feed_model = 1;
+    discard_done = 0;
     sample_run();
     foreach (cfg.imps[i]) sample_impairment(cfg.imps[i]);
+  endtask
 
-    running = 0;
-    rst_n   = 1'b0;
-    repeat (RESET_CYCLES) @(posedge clk);
-    rst_n <= 1'b1;
-    @(posedge clk);
+  // Holds reset for a number of cycles from the next rising edge and returns in the first
+  // cycle after it. The stimulus drives its first word in that cycle.
+  task automatic reset_design(int unsigned cycles);
+    reset_left  = cycles;
     idle_cycles = 0;
-    running = 1;
+    do @(negedge clk); while (reset_left > 0 || rst_n !== 1'b1);
+  endtask
+
+  task automatic announce();
     $display(
         "[%0d] %s: seed %0d, stream starts at LLR %0d of frame 0 (lane %0d), lock on frame %0d",
         cycle, cfg.name, cfg.seed, cfg.start_pos, cfg.start_pos % LANES, source.lock_frame);
+  endtask
 
-    while (!board.finished() && !watchdog_fired) @(posedge clk);
-    running = 0;
+  // Debug: +rel_thresh=N sets the reliability threshold of the design, from the first cycle
+  // after reset, and of the model.
+  task automatic start_pass(tb_cfg run_cfg);
+    int unsigned rel_thresh;
+    tb_apb_req   req;
+    new_pass(run_cfg);
+    running = 1;
+    if ($value$plusargs("rel_thresh=%d", rel_thresh)) begin
+      req = apb_req(1, REG_REL_CFG, (N_BURST_DEF << 8) | rel_thresh, 4'hf);
+      apb_post(req);
+      bfec_rx_config(FR_THRESH_DEF, N_LOCK_DEF, N_LOSS_DEF, rel_thresh, N_BURST_DEF);
+    end
+    reset_design(RESET_CYCLES);
+    announce();
+    if (req != null) begin
+      apb_wait(req);
+      check_response(req, 0);
+    end
+  endtask
+
+  // Runs until the test's frames are accounted for, then, when the test asks for it, until
+  // the input has ended and the output has been idle for a while.
+  task automatic run_to_end();
+    while (!board.finished() && !watchdog_fired) @(negedge clk);
+    if (cfg.quiet > 0)
+      while (!watchdog_fired && !(driver.done() && idle_cycles >= cfg.quiet)) @(negedge clk);
+  endtask
+
+  task automatic close_pass();
     board.close();
     report();
+    total_errors += source.errors + sink.errors + board.errors + tx.errors;
+    total_checks += longint'(source.checks) + sink.checks + board.checks + tx.checks;
+  endtask
+
+  task automatic end_pass();
+    running = 0;
+    close_pass();
+  endtask
+
+  task automatic run_pass(tb_cfg run_cfg);
+    start_pass(run_cfg);
+    run_to_end();
+    end_pass();
   endtask
 
   task automatic report();
@@ -168,7 +451,14 @@ module bfec_tb;
              board.out_frames, board.flagged, board.drops, board.first_drop);
     $display("%s: %0d beats accepted, %0d cycles with tvalid high and tready low", cfg.name,
              sink.accepted, sink.stalled);
-    $display("%s: %0d frames compared with the receive model", cfg.name, board.model.compared);
+    $display("%s: %0d frames compared with the receive model", cfg.name, board.model_compared);
+    if (board.discarded > 0 || sink.closed > 0)
+      $display(
+          "%s: %0d frames lost in a receive-path reset, %0d packets closed early",
+          cfg.name,
+          board.discarded,
+          sink.closed
+      );
     if (board.latency_count > 0)
       $display(
           "%s: latency last input word to last beat: min %0d, mean %0d, max %0d cycles (%0d frames)",
@@ -186,28 +476,613 @@ module bfec_tb;
         kinds = {kinds, $sformatf(" %s:%0d", kind.name(), source.injected[k])};
     end
     if (kinds != "") $display("%s: frames impaired%s", cfg.name, kinds);
+    if (cfg.loopback)
+      $display(
+          "%s: transmit path took %0d beats, sent %0d line words (%0d waited for ready), %0d line frames checked against the model",
+          cfg.name,
+          tx.beats_sent,
+          tx.line_words,
+          tx.line_stalls,
+          tx.captured
+      );
   endtask
 
-  // REGISTER CHECKS
-  // The frame, drop, flip and lock counters are read over APB once the register map is
-  // specified. Until then the check cannot run, and a test that needs it fails.
-  task automatic check_counters();
+  task automatic wait_frames_out(int unsigned count);
+    while (board.out_frames < count && !watchdog_fired) @(negedge clk);
+  endtask
+
+  // Waits for a cycle in the middle of an output packet, far from any counted tlast beat.
+  task automatic wait_mid_packet();
+    while (!watchdog_fired && !(sink.beat_count >= 60 && sink.beat_count <= 180)) @(negedge clk);
+  endtask
+
+  // TESTS
+
+  // The same frames again from reset, with other valid gaps, give the same output.
+  task automatic test_gap_invariance(tb_cfg first, int unsigned long_frames);
+    tb_cfg second;
+    longint unsigned first_signature[$];
+    run_pass(first);
+    first_signature = signature;
+    second = test_config(first.name, long_frames);
+    second.frames = first.frames;
+    second.gap = GAP_BURSTY;
+    run_pass(second);
     own_checks++;
-    own_errors++;
-    $error("counters: the register map is not specified, so the counters cannot be read");
+    if (signature.size() == 0 || signature != first_signature) begin
+      own_errors++;
+      $error("gap-invariance: %0d frames out without gaps, %0d with, outputs differ",
+             first_signature.size(), signature.size());
+      for (int i = 0; i < signature.size() && i < first_signature.size(); i++)
+      if (signature[i] != first_signature[i]) begin
+        $display("  output frame %0d first differs: %h against %h", i, signature[i],
+                 first_signature[i]);
+        break;
+      end
+    end
   endtask
 
-  // TEST
+  // Counters read once the output is idle. A noise-free run with a slip over two whole frames
+  // and a client stall must count no correction, every frame and drop seen at the AXI port,
+  // one lock and two slips. Two AWGN runs, without and with gaps, must agree with the model
+  // and with each other.
+  task automatic test_counters(tb_cfg first);
+    tb_apb_req ber;
+    logic [31:0] counts[CNT_COUNT];
+    logic [31:0] no_gap_counts[CNT_COUNT];
+    longint unsigned windows;
+    logic [31:0] ber_status;
+    logic [31:0] irq_status;
+    logic [31:0] rx_state;
+
+    // NOISE-FREE RUN
+    new_pass(first);
+    running = 1;
+    ber = new(1, REG_BER_CFG, 32'd2, 4'hf);
+    apb_post(ber);
+    reset_design(RESET_CYCLES);
+    announce();
+    apb_wait(ber);
+    check_response(ber, 0);
+    wait_frames_out(2);
+    sink.stall_first = cycle + 2;
+    sink.stall_last  = cycle + 1 + STALL_CYCLES;
+    run_to_end();
+
+    read_counters(counts);
+    expect_counter(counts, REG_CNT_INNER_CORR, 0, "noise-free input");
+    expect_counter(counts, REG_CNT_SC_FLIPS, 0, "noise-free input");
+    expect_counter(counts, REG_CNT_OUTER_CORR, 0, "noise-free input");
+    expect_counter(counts, REG_CNT_VETO, 0, "noise-free input");
+    expect_counter(counts, REG_CNT_REFUSED, 0, "noise-free input");
+    expect_counter(counts, REG_CNT_STALE, 0, "noise-free input");
+    expect_counter(counts, REG_CNT_UNREPLAYED, 0, "noise-free input");
+    expect_counter(counts, REG_CNT_CHK_FAIL, 0, "noise-free input");
+    expect_counter(counts, REG_CNT_FRAME_UNCORR, sink.user_beats, "the AXI port");
+    expect_counter(counts, REG_CNT_FRAME_OUT, sink.last_beats, "the AXI port");
+    expect_counter(counts, REG_CNT_FRAME_DROP, board.drops, "the AXI port");
+    expect_counter(counts, REG_CNT_LOCK, source.lock_frames.size(), "the stimulus");
+    expect_counter(counts, REG_CNT_LOSS, source.loss_frames.size(), "the stimulus");
+    expect_counter(counts, REG_CNT_SLIP, source.slips(), "the stimulus");
+    expect_counter(counts, REG_CNT_MFC_JUMP, 0, "a continuous stream");
+    expect_counter(counts, REG_CNT_TX_LEN_ERR, 0, "an idle transmitter");
+    check(board.drops > 0, "counters: the client stall caused no drop");
+    check(source.slips() == 2, "counters: the stimulus does not hold a slip and a slip-back");
+
+    rx_state = source.aw_inverted(source.next_frame - 1) ? RX_STATE_LOCKED | RX_STATE_INVERTED :
+        RX_STATE_LOCKED;
+    reg_expect(REG_RX_STATE, rx_state, "idle output");
+    reg_expect(REG_RX_HEADER, (cfg.status << 16) | 32'(board.last_mfc), "idle output");
+
+    // BER windows of four output frames, all without a correction
+    windows = sink.last_beats / 4;
+    ber_status = windows > 0 ? 32'((windows % 256) << 16) | BER_STATUS_VALID | 32'd2 : '0;
+    reg_expect(REG_BER_STATUS, ber_status, "idle output");
+    reg_expect(REG_BER_COUNT, 0, "idle output");
+
+    irq_status = IRQ_LOCK;
+    if (source.slips() > 0) irq_status |= IRQ_SLIP;
+    if (board.drops > 0) irq_status |= IRQ_DROP;
+    if (sink.user_beats > 0) irq_status |= IRQ_UNCORR;
+    if (windows > 0) irq_status |= IRQ_BER_DONE;
+    reg_expect(REG_IRQ_STATUS, irq_status, "idle output");
+    check(irq === 1'b0, "counters: o_irq high with every interrupt disabled");
+    end_pass();
+
+    // AWGN RUNS WITHOUT AND WITH GAPS
+    for (int run = 0; run < 2; run++) begin
+      start_pass(counters_awgn_config(first, run == 1));
+      if ($test$plusargs("trace_window")) trace_window();
+      run_to_end();
+      read_counters(counts);
+      expect_counter(counts, REG_CNT_INNER_CORR, bfec_rx_counter(MODEL_INNER_CORR), "the model");
+      expect_counter(counts, REG_CNT_SC_FLIPS, bfec_rx_counter(MODEL_SC_FLIPS), "the model");
+      expect_counter(counts, REG_CNT_OUTER_CORR, bfec_rx_counter(MODEL_OUTER_CORR), "the model");
+      expect_counter(counts, REG_CNT_VETO, bfec_rx_counter(MODEL_VETOES), "the model");
+      expect_counter(counts, REG_CNT_REFUSED, bfec_rx_counter(MODEL_REFUSED), "the model");
+      expect_counter(counts, REG_CNT_STALE, bfec_rx_counter(MODEL_STALE), "the model");
+      expect_counter(counts, REG_CNT_UNREPLAYED, bfec_rx_counter(MODEL_UNREPLAYED), "the model");
+      expect_counter(counts, REG_CNT_CHK_FAIL, bfec_rx_counter(MODEL_CONSISTENCY_FAIL),
+                     "the model");
+      expect_counter(counts, REG_CNT_FRAME_UNCORR, sink.user_beats, "the AXI port");
+      expect_counter(counts, REG_CNT_FRAME_OUT, sink.last_beats, "the AXI port");
+      expect_counter(counts, REG_CNT_FRAME_DROP, board.drops, "the AXI port");
+      expect_counter(counts, REG_CNT_LOCK, bfec_rx_counter(MODEL_LOCKS), "the model");
+      expect_counter(counts, REG_CNT_LOSS, bfec_rx_counter(MODEL_LOSSES), "the model");
+      expect_counter(counts, REG_CNT_SLIP, bfec_rx_counter(MODEL_SLIPS), "the model");
+      check(counts[0] > 0, "counters: the AWGN run made no inner correction");
+      $display("%s: counters %p", cfg.name, counts);
+      if (run == 0) no_gap_counts = counts;
+      else
+        for (int unsigned i = 0; i < CNT_COUNT; i++)
+        check(counts[i] === no_gap_counts[i], $sformatf(
+              "%s reads %0d with gaps and %0d without",
+              reg_name(
+                  REG_CNT_INNER_CORR + 12'(4 * i)
+              ),
+              counts[i],
+              no_gap_counts[i]
+              ));
+      end_pass();
+    end
+  endtask
+
+  // Debug: window counters of the design and the model after the pass of every block. The
+  // input pauses once frame f's first codeword and one more word are in. The design has then
+  // run the pass of block f-1, and the model, which decodes a frame once it is whole, that of
+  // block f-2, so the design's figures are printed a frame later beside the model's.
+  task automatic trace_window();
+    logic [31:0] flips  [2];
+    logic [31:0] stale  [2];
+    logic [31:0] refused[2];
+    for (int unsigned f = 1; f < source.limit; f++) begin
+      driver.pause_at = longint'(driver.word_of(longint'(f) * FRAME_LLRS + INNER_N - 1)) + 2;
+      while (!watchdog_fired && !driver.done() && !driver.paused()) @(negedge clk);
+      if (driver.done() || watchdog_fired) break;
+      repeat (400) @(negedge clk);
+      flips[0]   = flips[1];
+      stale[0]   = stale[1];
+      refused[0] = refused[1];
+      reg_read(REG_CNT_SC_FLIPS, flips[1]);
+      reg_read(REG_CNT_STALE, stale[1]);
+      reg_read(REG_CNT_REFUSED, refused[1]);
+      if (f >= 2)
+        $display(
+            "[%0d] up to the pass of block %0d: flips %0d/%0d, stale %0d/%0d, refused %0d/%0d (design/model)",
+            cycle,
+            f - 2,
+            flips[0],
+            bfec_rx_counter(
+                MODEL_SC_FLIPS
+            ),
+            stale[0],
+            bfec_rx_counter(
+                MODEL_STALE
+            ),
+            refused[0],
+            bfec_rx_counter(
+                MODEL_REFUSED
+            )
+        );
+      driver.pause_at = -1;
+    end
+  endtask
+
+  // Register reset values from the first cycle after reset, then accesses under traffic,
+  // then a transfer whose access phase is the first cycle after a second reset.
+  task automatic test_apb_access(tb_cfg first);
+    tb_apb_req reqs[$];
+    tb_apb_req req;
+    logic [11:0] addr;
+    reg_access_e access;
+    logic [31:0] reset_value;
+    logic [31:0] writable;
+    logic [31:0] data;
+    longint clear_cycle;
+
+    // RESET VALUES
+    new_pass(first);
+    running = 1;
+    for (int unsigned i = 0; i < REG_COUNT; i++) begin
+      reg_info(i, addr, access, reset_value, writable);
+      req = new(0, addr, '0, '0);
+      apb_post(req);
+      reqs.push_back(req);
+    end
+    reset_design(RESET_CYCLES);
+    announce();
+    apb_wait(reqs[REG_COUNT-1]);
+    check(reqs[0].setup_cycle == reset_release_cycle, $sformatf(
+          "first read set up in cycle %0d, reset ended before cycle %0d",
+          reqs[0].setup_cycle,
+          reset_release_cycle
+          ));
+    foreach (reqs[i]) begin
+      reg_info(i, addr, access, reset_value, writable);
+      check_response(reqs[i], 0);
+      check(reqs[i].waits == 0, $sformatf("read %s: %0d wait states", reg_name(addr), reqs[i].waits
+            ));
+      check(reqs[i].rdata === reset_value, $sformatf(
+            "%s reads %h after reset, reset value %h", reg_name(addr), reqs[i].rdata, reset_value));
+      if (i > 0)
+        check(reqs[i].setup_cycle == reqs[i-1].access_cycle + 1, $sformatf(
+              "read %s not back to back", reg_name(addr)));
+    end
+
+    // the receive path's defaults, field by field
+    data = reqs[3].rdata;
+    check(data[6:0] == FR_THRESH_DEF && data[10:8] == N_LOCK_DEF && data[18:16] == N_LOSS_DEF,
+          $sformatf("FR_CFG %h after reset differs from the receive configuration defaults", data));
+    data = reqs[4].rdata;
+    check(data[6:0] == REL_THRESH_DEF && data[13:8] == N_BURST_DEF, $sformatf(
+          "REL_CFG %h after reset differs from the receive configuration defaults", data));
+
+    // READ BACK UNDER TRAFFIC
+    wait_frames_out(2);
+    wait_mid_packet();
+    req = new(0, REG_CNT_FRAME_OUT, '0, '0);
+    apb_post(req);
+    apb_wait(req);
+    check_response(req, 0);
+    check(longint'(req.rdata) == sink.lasts_until(req.setup_cycle), $sformatf(
+          "CNT_FRAME_OUT reads %0d in mid-packet, %0d frames out",
+          req.rdata,
+          sink.lasts_until(
+              req.setup_cycle
+          )
+          ));
+    reg_expect(REG_RX_STATE, RX_STATE_LOCKED, "under traffic");
+    reg_expect(REG_CNT_INNER_CORR, 0, "noise-free traffic");
+    reg_expect(REG_CNT_SC_FLIPS, 0, "noise-free traffic");
+    reg_expect(REG_CNT_LOCK, 1, "under traffic");
+
+    // writes with byte strobes, each read back in the next transfer
+    reqs = {};
+    reqs.push_back(apb_req(1, REG_IRQ_ENABLE, 32'h0000_05a5, 4'h1));
+    reqs.push_back(apb_req(0, REG_IRQ_ENABLE, '0, '0));
+    reqs.push_back(apb_req(1, REG_IRQ_ENABLE, 32'hffff_fe00, 4'h2));
+    reqs.push_back(apb_req(0, REG_IRQ_ENABLE, '0, '0));
+    reqs.push_back(apb_req(1, REG_IRQ_ENABLE, 32'h0, 4'hf));
+    reqs.push_back(apb_req(0, REG_IRQ_ENABLE, '0, '0));
+    reqs.push_back(apb_req(1, REG_TX_STATUS, 32'h1234_5678, 4'hf));
+    reqs.push_back(apb_req(0, REG_TX_STATUS, '0, '0));
+    reqs.push_back(apb_req(1, REG_TX_STATUS, 32'hffff_ff00, 4'he));
+    reqs.push_back(apb_req(0, REG_TX_STATUS, '0, '0));
+    reqs.push_back(apb_req(1, REG_BER_CFG, 32'hffff_fff3, 4'hf));
+    reqs.push_back(apb_req(0, REG_BER_CFG, '0, '0));
+    reqs.push_back(apb_req(1, REG_BER_CFG, 32'ha, 4'hf));
+    reqs.push_back(apb_req(0, REG_BER_CFG, '0, '0));
+    reqs.push_back(apb_req(1, REG_CTRL, CTRL_RX_EN, 4'hf));
+    reqs.push_back(apb_req(0, REG_CTRL, '0, '0));
+    reqs[1].prot = 3'b111;
+    foreach (reqs[i]) apb_post(reqs[i]);
+    apb_wait(reqs[$]);
+    foreach (reqs[i]) begin
+      check_response(reqs[i], 0);
+      if (i > 0)
+        check(reqs[i].setup_cycle == reqs[i-1].access_cycle + 1, $sformatf(
+              "%s of %s not back to back", reqs[i].write ? "write" : "read", reg_name(reqs[i].addr)
+              ));
+    end
+    check(reqs[1].rdata === 32'h0a5, $sformatf(
+          "IRQ_ENABLE reads %h after a byte 0 write", reqs[1].rdata));
+    check(reqs[3].rdata === 32'h6a5, $sformatf(
+          "IRQ_ENABLE reads %h after a byte 1 write", reqs[3].rdata));
+    check(reqs[5].rdata === 32'h0, $sformatf("IRQ_ENABLE reads %h after a clear", reqs[5].rdata));
+    check(reqs[7].rdata === 32'h78, $sformatf("TX_STATUS reads %h", reqs[7].rdata));
+    check(reqs[9].rdata === 32'h78, $sformatf(
+          "TX_STATUS reads %h after a write without byte 0", reqs[9].rdata));
+    check(reqs[11].rdata === 32'h3, $sformatf("BER_CFG reads %h", reqs[11].rdata));
+    check(reqs[13].rdata === 32'ha, $sformatf("BER_CFG reads %h", reqs[13].rdata));
+    check(reqs[15].rdata === CTRL_RX_EN, $sformatf("CTRL reads %h", reqs[15].rdata));
+
+    // framer and handoff settings written back with the value read
+    reg_read(REG_FR_CFG, data);
+    reg_write(REG_FR_CFG, data);
+    reg_expect(REG_FR_CFG, data, "after writing it back");
+    reg_read(REG_REL_CFG, data);
+    reg_write(REG_REL_CFG, data);
+    reg_expect(REG_REL_CFG, data, "after writing it back");
+
+    // refused accesses, where a misaligned write of zero to CTRL would stop the receive path
+    reg_refused(0, 12'h01c, '0);
+    reg_refused(0, 12'h028, '0);
+    reg_refused(0, 12'h03c, '0);
+    reg_refused(0, 12'h0c0, '0);
+    reg_refused(0, 12'hffc, '0);
+    reg_refused(0, REG_CTRL + 12'h1, '0);
+    reg_refused(1, REG_CTRL + 12'h2, '0);
+    reg_refused(1, 12'h01c, '1);
+    reg_refused(1, REG_ID, '0);
+    reg_refused(1, REG_VERSION, '0);
+    reg_refused(1, REG_RX_STATE, '1);
+    reg_refused(1, REG_BER_STATUS, '1);
+    reg_expect(REG_ID, 32'h4246_4543, "after a refused write");
+    reg_expect(REG_CTRL, CTRL_RX_EN, "after a refused write");
+    reg_expect(REG_RX_STATE, RX_STATE_LOCKED, "after a refused write");
+
+    // write one to clear
+    reg_read(REG_IRQ_STATUS, data);
+    check(data[0] === 1'b1, $sformatf("IRQ_STATUS %h after lock", data));
+    reg_write(REG_IRQ_STATUS, '0);
+    reg_write(REG_IRQ_STATUS, IRQ_LOCK, 4'h0);
+    reg_read(REG_IRQ_STATUS, data);
+    check(data[0] === 1'b1, "IRQ_STATUS.LOCK cleared by a write of 0 or without its byte strobe");
+    reg_write(REG_IRQ_STATUS, IRQ_LOCK, 4'h1);
+    reg_read(REG_IRQ_STATUS, data);
+    check(data[0] === 1'b0, "IRQ_STATUS.LOCK not cleared by writing 1");
+
+    // a counter cleared in mid-packet counts the frames out after the clear
+    wait_mid_packet();
+    req = new(1, REG_CNT_FRAME_OUT, 32'h1234_5678, 4'h0);
+    apb_post(req);
+    apb_wait(req);
+    check_response(req, 0);
+    clear_cycle = req.access_cycle;
+    wait_frames_out(board.out_frames + 2);
+    wait_mid_packet();
+    req = new(0, REG_CNT_FRAME_OUT, '0, '0);
+    apb_post(req);
+    apb_wait(req);
+    check_response(req, 0);
+    check(longint'(req.rdata) == sink.lasts_until(req.setup_cycle) - sink.lasts_until(clear_cycle),
+          $sformatf(
+          "CNT_FRAME_OUT reads %0d, %0d frames out since it was cleared",
+          req.rdata,
+          sink.lasts_until(
+              req.setup_cycle
+          ) - sink.lasts_until(
+              clear_cycle
+          )
+          ));
+
+    run_to_end();
+    reg_expect(REG_RX_HEADER, (cfg.status << 16) | 32'(board.last_mfc), "idle output");
+    end_pass();
+
+    // ACCESS PHASE AT THE END OF A RESET
+    reqs = {};
+    reqs.push_back(apb_req(0, REG_CTRL, '0, '0));
+    reqs[0].start = APB_IN_LAST_RESET_CYCLE;
+    reqs.push_back(apb_req(1, REG_IRQ_ENABLE, 32'h3, 4'hf));
+    reqs.push_back(apb_req(0, REG_IRQ_ENABLE, '0, '0));
+    foreach (reqs[i]) apb_post(reqs[i]);
+    reset_design(RESET_CYCLES);
+    apb_wait(reqs[$]);
+    foreach (reqs[i]) check_response(reqs[i], 0);
+    check(reqs[0].setup_cycle == reset_release_cycle - 1, $sformatf(
+          "read of CTRL set up in cycle %0d, not the last reset cycle", reqs[0].setup_cycle));
+    check(reqs[0].waits == 1, $sformatf(
+          "read of CTRL over the end of reset: %0d wait states, 1 expected", reqs[0].waits));
+    check(reqs[0].rdata === CTRL_RX_EN, $sformatf("CTRL reads %h after reset", reqs[0].rdata));
+    check(reqs[1].setup_cycle == reqs[0].access_cycle + 1, "write after reset not back to back");
+    check(reqs[1].waits == 0, "write after reset waited");
+    check(reqs[2].rdata === 32'h3, $sformatf("IRQ_ENABLE reads %h", reqs[2].rdata));
+  endtask
+
+  // RX_EN cleared in an output packet, with a beat waiting for tready, and set again with the
+  // word that carries the first LLR of frame rx_on_frame in the first cycle it applies.
+  task automatic test_rx_disable(tb_cfg first);
+    start_pass(first);
+    while (!watchdog_fired && !(driver.current != null && driver.current.index ==
+                                cfg.rx_off_frame && driver.pos >= 64 * LANES &&
+                                sink.beat_count >= 20 && sink.beat_count <= 200 && cycle % 8 == 4))
+      @(negedge clk);
+    driver.pause_at = longint'(driver.word_of(longint'(cfg.rx_on_frame) * FRAME_LLRS));
+    reg_write(REG_CTRL, '0, 4'hf, APB_RX_OFF);
+    repeat (2) @(negedge clk);
+    $display("[%0d] %s: RX_EN cleared from cycle %0d in an output packet, %s", cycle, cfg.name,
+             sink.off_cycle, sink.off_held ? "with a beat waiting for tready" : "no beat waiting");
+    reg_expect(REG_CTRL, '0, "receive path disabled");
+    repeat (8) @(negedge clk);
+    reg_expect(REG_RX_STATE, '0, "receive path disabled");
+    while (!watchdog_fired && !driver.paused()) @(negedge clk);
+    reg_write(REG_CTRL, CTRL_RX_EN, 4'hf, APB_RX_ON);
+    $display("[%0d] %s: RX_EN set, from cycle %0d on, whose word holds the start of frame %0d",
+             cycle, cfg.name, cycle + 2, cfg.rx_on_frame);
+    run_to_end();
+    check(sink.closed == 1, $sformatf("%0d packets closed early, 1 expected", sink.closed));
+    end_pass();
+  endtask
+
+  // A global reset in an output packet, and a new stream from the first cycle after it.
+  task automatic test_reset_midtraffic(tb_cfg first);
+    tb_apb_req reqs[$];
+    start_pass(first);
+    wait_frames_out(2);
+    while (!watchdog_fired && !(sink.beat_count >= 60 && sink.beat_count <= 180 &&
+                                driver.pos >= 100 * LANES))
+      @(negedge clk);
+    reset_left = RESET_CYCLES;
+    $display("[%0d] %s: reset in beat %0d of an output packet and word %0d of frame %0d", cycle,
+             cfg.name, sink.beat_count, driver.pos / LANES, driver.current.index);
+
+    // the old stream's last cycle has been sampled by now
+    @(negedge clk);
+    board.discard_pending(source.limit);
+    close_pass();
+
+    new_pass(after_reset_config(first));
+    reqs.push_back(apb_req(0, REG_CTRL, '0, '0));
+    reqs.push_back(apb_req(0, REG_CNT_FRAME_OUT, '0, '0));
+    reqs.push_back(apb_req(0, REG_CNT_LOCK, '0, '0));
+    reqs.push_back(apb_req(0, REG_IRQ_STATUS, '0, '0));
+    foreach (reqs[i]) apb_post(reqs[i]);
+    do @(negedge clk); while (reset_left > 0 || rst_n !== 1'b1);
+    announce();
+    apb_wait(reqs[$]);
+    foreach (reqs[i]) check_response(reqs[i], 0);
+    check(reqs[0].setup_cycle == reset_release_cycle,
+          "first read not in the first cycle after reset");
+    check(reqs[0].rdata === CTRL_RX_EN, $sformatf("CTRL reads %h after reset", reqs[0].rdata));
+    check(reqs[1].rdata === '0, $sformatf("CNT_FRAME_OUT reads %0d after reset", reqs[1].rdata));
+    check(reqs[2].rdata === '0, $sformatf("CNT_LOCK reads %0d after reset", reqs[2].rdata));
+    check(reqs[3].rdata === '0, $sformatf("IRQ_STATUS reads %h after reset", reqs[3].rdata));
+    check(source.frames[0].aw_cycle == reset_release_cycle, $sformatf(
+          "the new stream's first word went in cycle %0d, reset ended before cycle %0d",
+          source.frames[0].aw_cycle,
+          reset_release_cycle
+          ));
+    run_to_end();
+    end_pass();
+  endtask
+
+  // Write to IRQ_STATUS or IRQ_ENABLE and check o_irq in its access phase and the cycle after.
+  task automatic irq_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb, bit irq_access,
+                           bit irq_next);
+    reg_write(addr, data, strb);
+    check(irq === irq_access, $sformatf(
+          "o_irq %b in the access phase of a write of %h to %s", irq, data, reg_name(addr)));
+    @(negedge clk);
+    check(irq === irq_next, $sformatf(
+          "o_irq %b after a write of %h (strobes %b) to %s", irq, data, strb, reg_name(addr)));
+  endtask
+
+  // IRQ_STATUS read, with o_irq in the setup cycle equal to the enabled status bits.
+  task automatic irq_status_read(logic [31:0] enable, output logic [31:0] status);
+    tb_apb_req req;
+    req = new(0, REG_IRQ_STATUS, '0, '0);
+    apb_post(req);
+    apb_wait(req);
+    check_response(req, 0);
+    status = req.rdata;
+    check(req.irq_at_setup === |(status & enable), $sformatf(
+          "o_irq %b with IRQ_STATUS %h and IRQ_ENABLE %h", req.irq_at_setup, status, enable));
+  endtask
+
+  task automatic wait_aw(int unsigned frame, int unsigned margin);
+    while (!watchdog_fired && !(source.frames.size() > frame && source.frames[frame].aw_cycle >= 0 &&
+                                cycle >= source.frames[frame].aw_cycle + margin))
+      @(negedge clk);
+  endtask
+
+  // Loss of lock raises o_irq through IRQ_ENABLE.LOSS, and write-one-to-clear drops it.
+  task automatic test_irq_loss(tb_cfg first);
+    logic [31:0] status;
+    int unsigned loss;
+    int unsigned relock;
+    longint seen;
+    start_pass(first);
+    check(source.loss_frames.size() == 1 && source.lock_frames.size() == 2,
+          "irq-loss: the stimulus does not hold one loss and one relock");
+    loss   = source.loss_frames[0];
+    relock = source.lock_frames[1];
+    irq_write(REG_IRQ_ENABLE, IRQ_LOSS, 4'hf, 1'b0, 1'b0);
+    irq_rise = -1;
+
+    // loss of lock
+    wait_aw(loss, IRQ_LATENCY_MAX);
+    seen = source.frames[loss].aw_cycle;
+    check(irq_rise > seen, $sformatf(
+          "o_irq rose in cycle %0d, the missed alignment word of frame %0d went in in cycle %0d",
+          irq_rise,
+          loss,
+          seen
+          ));
+    check(irq_rise >= 0 && irq_rise <= seen + IRQ_LATENCY_MAX, $sformatf(
+          "o_irq not raised within %0d cycles of the missed alignment word", IRQ_LATENCY_MAX));
+    $display("[%0d] %s: loss on frame %0d, o_irq %0d cycles after its alignment word", cycle,
+             cfg.name, loss, irq_rise - seen);
+    irq_status_read(IRQ_LOSS, status);
+    check((status & (IRQ_LOSS | IRQ_LOCK)) === (IRQ_LOSS | IRQ_LOCK), $sformatf(
+          "IRQ_STATUS %h after lock and loss", status));
+    reg_expect(REG_CNT_LOSS, 1, "after the loss");
+    reg_expect(REG_CNT_LOCK, 1, "after the loss");
+    reg_expect(REG_RX_STATE, '0, "after the loss");
+
+    // write one to clear
+    irq_write(REG_IRQ_STATUS, IRQ_LOSS, 4'h0, 1'b1, 1'b1);
+    irq_write(REG_IRQ_STATUS, '0, 4'hf, 1'b1, 1'b1);
+    irq_write(REG_IRQ_STATUS, ~IRQ_LOSS, 4'hf, 1'b1, 1'b1);
+    irq_status_read(IRQ_LOSS, status);
+    check(status[1] === 1'b1, "IRQ_STATUS.LOSS cleared by writing 1 to the other bits");
+    irq_write(REG_IRQ_STATUS, IRQ_LOSS, 4'h1, 1'b1, 1'b0);
+    irq_status_read(IRQ_LOSS, status);
+    check(status[1] === 1'b0, "IRQ_STATUS.LOSS not cleared by writing 1");
+    irq_rise = -1;
+
+    // relock sets LOCK, which stays masked until enabled
+    wait_aw(relock, IRQ_LATENCY_MAX);
+    check(irq_rise < 0, $sformatf("o_irq rose in cycle %0d with only LOSS enabled", irq_rise));
+    irq_status_read(IRQ_LOSS, status);
+    check(status[0] === 1'b1 && status[1] === 1'b0, $sformatf(
+          "IRQ_STATUS %h after the relock", status));
+    reg_expect(REG_CNT_LOCK, 2, "after the relock");
+    reg_expect(REG_RX_STATE, RX_STATE_LOCKED, "after the relock");
+    irq_write(REG_IRQ_ENABLE, IRQ_LOSS | IRQ_LOCK, 4'hf, 1'b0, 1'b1);
+    irq_write(REG_IRQ_STATUS, IRQ_LOCK, 4'hf, 1'b1, 1'b0);
+    irq_status_read(IRQ_LOSS | IRQ_LOCK, status);
+
+    run_to_end();
+    end_pass();
+  endtask
+
+  // Payload through the transmit path and its line back into the receiver. TX_EN is set in
+  // the first cycle after reset, with the first packet already offered.
+  task automatic start_loopback(tb_cfg run_cfg);
+    tb_apb_req reqs[$];
+    new_pass(run_cfg);
+    running = 1;
+    reqs.push_back(apb_req(1, REG_TX_STATUS, cfg.status, 4'hf));
+    reqs.push_back(apb_req(1, REG_CTRL, CTRL_RX_EN | CTRL_TX_EN, 4'hf));
+    reqs[1].action = APB_TX_ON;
+    foreach (reqs[i]) apb_post(reqs[i]);
+    reset_design(RESET_CYCLES);
+    announce();
+    apb_wait(reqs[$]);
+    foreach (reqs[i]) check_response(reqs[i], 0);
+  endtask
+
+  task automatic finish_loopback();
+    run_to_end();
+    check(tx.first_ready >= 0, "o_tx_tready never rose after TX_EN was set");
+    $display("%s: o_tx_tready first high %0d cycles after TX_EN applied", cfg.name,
+             tx.first_ready - tx.enable_cycle);
+    check(tx.captured >= cfg.frames, $sformatf(
+          "%0d line frames sent for %0d frames checked", tx.captured, cfg.frames));
+    reg_expect(REG_CNT_TX_LEN_ERR, '0, "whole packets");
+    if (cfg.quiet > 0)
+      reg_expect(REG_RX_HEADER, (cfg.status << 16) | 32'(board.last_mfc), "idle output");
+    end_pass();
+  endtask
+
+  task automatic test_loopback(tb_cfg first);
+    start_loopback(first);
+    finish_loopback();
+  endtask
+
+  // TX_EN cleared and set again. Between packets, once the line has sent the last frame in
+  // full, the receiver sees a new stream straight after the old one and stays locked. In the
+  // middle of a packet and of a line frame, the frames not fully sent are abandoned, and the
+  // receiver is given only whole line frames.
+  task automatic test_tx_restart(tb_cfg first);
+    start_loopback(first);
+    if (cfg.tx_cut)
+      while (!watchdog_fired && !(tx.packet != null && tx.packet.index == cfg.tx_restart_frame - 1 &&
+                                  tx.beat >= 100 && tx.words >= 16))
+        @(negedge clk);
+    else
+      while (!watchdog_fired && !(tx.captured == cfg.tx_restart_frame && tx.words == 0 &&
+                                  tx.packet == null))
+        @(negedge clk);
+    reg_write(REG_CTRL, CTRL_RX_EN, 4'hf, APB_TX_OFF);
+    $display("[%0d] %s: TX_EN cleared from cycle %0d, %0d frames abandoned", cycle, cfg.name,
+             tx.disable_cycle, tx.abandoned);
+    repeat (16) @(negedge clk);
+    reg_write(REG_CTRL, CTRL_RX_EN | CTRL_TX_EN, 4'hf, APB_TX_ON);
+    tx.release_hold();
+    run_to_end();
+    reg_expect(REG_CNT_LOCK, 1, "a new stream on a locked line");
+    reg_expect(REG_CNT_LOSS, 0, "a new stream on a locked line");
+    finish_loopback();
+  endtask
+
   initial begin
     string name;
     int unsigned long_frames;
     int unsigned frames;
     int unsigned watchdog;
     tb_cfg first;
-    tb_cfg second;
-    longint unsigned first_signature[$];
-    int unsigned errors;
-    longint unsigned checks;
 
     if (!$value$plusargs("test=%s", name)) name = "noise-free";
     if (!$value$plusargs("long_frames=%d", long_frames)) long_frames = LONG_FRAMES_DEF;
@@ -216,41 +1091,25 @@ module bfec_tb;
     if ($value$plusargs("frames=%d", frames)) first.frames = frames;
     if ($value$plusargs("watchdog=%d", watchdog)) first.watchdog = watchdog;
 
-    run_pass(first);
-    errors = source.errors + sink.errors + board.errors;
-    checks = longint'(source.checks) + sink.checks + board.checks;
+    case (name)
+      "gap-invariance": test_gap_invariance(first, long_frames);
+      "counters": test_counters(first);
+      "apb-access": test_apb_access(first);
+      "rx-disable": test_rx_disable(first);
+      "reset-midtraffic": test_reset_midtraffic(first);
+      "irq-loss": test_irq_loss(first);
+      "loopback", "loopback-awgn", "tx-align-like": test_loopback(first);
+      "tx-restart", "tx-cut": test_tx_restart(first);
+      default: run_pass(first);
+    endcase
 
-    // same frames again from reset, with other valid gaps
-    if (name == "gap-invariance") begin
-      first_signature = signature;
-      second = test_config(name, long_frames);
-      second.frames = first.frames;
-      second.gap = GAP_BURSTY;
-      run_pass(second);
-      errors += source.errors + sink.errors + board.errors;
-      checks += longint'(source.checks) + sink.checks + board.checks;
-      own_checks++;
-      if (signature.size() == 0 || signature != first_signature) begin
-        own_errors++;
-        $error("gap-invariance: %0d frames out without gaps, %0d with, outputs differ",
-               first_signature.size(), signature.size());
-        for (int i = 0; i < signature.size() && i < first_signature.size(); i++)
-        if (signature[i] != first_signature[i]) begin
-          $display("  output frame %0d first differs: %h against %h", i, signature[i],
-                   first_signature[i]);
-          break;
-        end
-      end
-    end
-
-    if (name == "counters") check_counters();
-
-    errors += own_errors;
-    checks += own_checks;
-    if (watchdog_fired) errors++;
-    if (checks == 0) $fatal(1, "%s: nothing was checked", name);
-    if (errors > 0) $fatal(1, "%s: %0d errors in %0d checks", name, errors, checks);
-    $display("TEST PASSED %s: %0d checks", name, checks);
+    total_errors += own_errors;
+    total_checks += own_checks;
+    if (watchdog_fired) total_errors++;
+    if (total_checks == 0) $fatal(1, "%s: nothing was checked", name);
+    if (total_errors > 0)
+      $fatal(1, "%s: %0d errors in %0d checks", name, total_errors, total_checks);
+    $display("TEST PASSED %s: %0d checks", name, total_checks);
     $finish;
   end
 
@@ -279,6 +1138,27 @@ module bfec_tb;
   ))
   else $error("unknown tuser on a tlast beat");
 
+  a_reset_quiet :
+  assert property (@(posedge clk) disable iff (!armed) !$past(
+      rst_n
+  ) |-> !rx_tvalid && !tx_tready && !line_valid && !pready && !irq)
+  else $error("an output active in reset");
+  a_apb_ready :
+  assert property (@(posedge clk) disable iff (!armed) pready === ($past(
+      psel
+  ) && !$past(
+      pready
+  ) && $past(
+      rst_n
+  ) && rst_n))
+  else $error("PREADY %b, not one cycle after a setup phase out of reset", pready);
+  a_apb_known :
+  assert property (@(posedge clk) disable iff (!armed) pready |-> !$isunknown({prdata, pslverr}))
+  else $error("unknown PRDATA or PSLVERR with PREADY");
+  a_irq_known :
+  assert property (@(posedge clk) disable iff (!armed) !$isunknown(irq))
+  else $error("unknown o_irq");
+
   // COVERAGE
   int unsigned cov_gap;
   int unsigned cov_ready;
@@ -290,6 +1170,10 @@ module bfec_tb;
   bit cov_waited;
   bit cov_last;
   bit cov_after_drop;
+  bit cov_write;
+  bit cov_error;
+  int unsigned cov_access;
+  int unsigned cov_waits;
   int unsigned drops_seen = 0;
 
   covergroup cg_run;
@@ -336,10 +1220,25 @@ module bfec_tb;
     coverpoint cov_after_drop;
   endgroup
 
+  covergroup cg_apb;
+    coverpoint cov_write;
+    coverpoint cov_error;
+    coverpoint cov_access {
+      bins ro = {REG_RO};
+      bins rw = {REG_RW};
+      bins w1c = {REG_W1C};
+      bins clr = {REG_CLR};
+      bins unmapped = {REG_COUNT};
+    }
+    coverpoint cov_waits {bins none = {0}; bins one = {1};}
+    write_access_error: cross cov_write, cov_access, cov_error;
+  endgroup
+
   cg_run cov_run = new;
   cg_impairment cov_impairment = new;
   cg_beat cov_beat = new;
   cg_frame cov_frame = new;
+  cg_apb cov_apb = new;
 
   function automatic void sample_run();
     cov_gap   = cfg.gap;
@@ -371,6 +1270,22 @@ module bfec_tb;
     cov_waited = waited;
     cov_last   = rx_tlast;
     cov_beat.sample();
+  endfunction
+
+  function automatic void sample_apb(tb_apb_req req);
+    logic [11:0] addr;
+    reg_access_e access;
+    logic [31:0] reset_value;
+    logic [31:0] writable;
+    cov_write  = req.write;
+    cov_error  = req.error;
+    cov_waits  = req.waits;
+    cov_access = REG_COUNT;
+    for (int unsigned i = 0; i < REG_COUNT; i++) begin
+      reg_info(i, addr, access, reset_value, writable);
+      if (addr == req.addr) cov_access = access;
+    end
+    cov_apb.sample();
   endfunction
 
   function automatic void sample_frame(bit user);

@@ -26,6 +26,218 @@ package bfec_tb_pkg;
 
   localparam keep_t LAST_KEEP = keep_t'({(LAST_BEAT_BITS / 8) {1'b1}});
 
+  // REGISTER MAP
+  localparam int unsigned REG_COUNT = 29;
+  localparam logic [11:0] REG_ID = 12'h000;
+  localparam logic [11:0] REG_VERSION = 12'h004;
+  localparam logic [11:0] REG_CTRL = 12'h008;
+  localparam logic [11:0] REG_FR_CFG = 12'h00c;
+  localparam logic [11:0] REG_REL_CFG = 12'h010;
+  localparam logic [11:0] REG_TX_STATUS = 12'h014;
+  localparam logic [11:0] REG_BER_CFG = 12'h018;
+  localparam logic [11:0] REG_RX_STATE = 12'h020;
+  localparam logic [11:0] REG_RX_HEADER = 12'h024;
+  localparam logic [11:0] REG_IRQ_STATUS = 12'h030;
+  localparam logic [11:0] REG_IRQ_ENABLE = 12'h034;
+  localparam logic [11:0] REG_BER_COUNT = 12'h040;
+  localparam logic [11:0] REG_BER_STATUS = 12'h044;
+  localparam logic [11:0] REG_CNT_INNER_CORR = 12'h080;
+  localparam logic [11:0] REG_CNT_SC_FLIPS = 12'h084;
+  localparam logic [11:0] REG_CNT_OUTER_CORR = 12'h088;
+  localparam logic [11:0] REG_CNT_VETO = 12'h08c;
+  localparam logic [11:0] REG_CNT_REFUSED = 12'h090;
+  localparam logic [11:0] REG_CNT_STALE = 12'h094;
+  localparam logic [11:0] REG_CNT_UNREPLAYED = 12'h098;
+  localparam logic [11:0] REG_CNT_CHK_FAIL = 12'h09c;
+  localparam logic [11:0] REG_CNT_FRAME_UNCORR = 12'h0a0;
+  localparam logic [11:0] REG_CNT_FRAME_OUT = 12'h0a4;
+  localparam logic [11:0] REG_CNT_FRAME_DROP = 12'h0a8;
+  localparam logic [11:0] REG_CNT_LOCK = 12'h0ac;
+  localparam logic [11:0] REG_CNT_LOSS = 12'h0b0;
+  localparam logic [11:0] REG_CNT_SLIP = 12'h0b4;
+  localparam logic [11:0] REG_CNT_MFC_JUMP = 12'h0b8;
+  localparam logic [11:0] REG_CNT_TX_LEN_ERR = 12'h0bc;
+  localparam int unsigned CNT_COUNT = 16;
+
+  typedef enum {
+    REG_RO,
+    REG_RW,
+    REG_W1C,
+    REG_CLR
+  } reg_access_e;
+
+  localparam logic [31:0] CTRL_RX_EN = 32'h1;
+  localparam logic [31:0] CTRL_TX_EN = 32'h2;
+  localparam logic [31:0] RX_STATE_LOCKED = 32'h1;
+  localparam logic [31:0] RX_STATE_INVERTED = 32'h2;
+  localparam logic [31:0] IRQ_LOCK = 32'h001;
+  localparam logic [31:0] IRQ_LOSS = 32'h002;
+  localparam logic [31:0] IRQ_SLIP = 32'h004;
+  localparam logic [31:0] IRQ_UNCORR = 32'h008;
+  localparam logic [31:0] IRQ_DROP = 32'h010;
+  localparam logic [31:0] IRQ_CHK_FAIL = 32'h020;
+  localparam logic [31:0] IRQ_BER_DONE = 32'h200;
+  localparam logic [31:0] IRQ_ALL = 32'h7ff;
+  localparam logic [31:0] BER_STATUS_VALID = 32'h100;
+
+  // Address, access, reset value and writable bits of every register, in map order.
+  function automatic void reg_info(int unsigned index, output logic [11:0] addr,
+                                   output reg_access_e access, output logic [31:0] reset,
+                                   output logic [31:0] writable);
+    access = REG_RW;
+    reset = '0;
+    writable = '0;
+    case (index)
+      0: begin
+        addr   = REG_ID;
+        access = REG_RO;
+        reset  = 32'h4246_4543;
+      end
+      1: begin
+        addr   = REG_VERSION;
+        access = REG_RO;
+        reset  = 32'h0001_0000;
+      end
+      2: begin
+        addr = REG_CTRL;
+        reset = 32'h1;
+        writable = 32'h3;
+      end
+      3: begin
+        addr = REG_FR_CFG;
+        reset = 32'h0004_0218;
+        writable = 32'h0007_077f;
+      end
+      4: begin
+        addr = REG_REL_CFG;
+        reset = 32'h0000_0818;
+        writable = 32'h0000_3f7f;
+      end
+      5: begin
+        addr = REG_TX_STATUS;
+        writable = 32'hff;
+      end
+      6: begin
+        addr = REG_BER_CFG;
+        reset = 32'ha;
+        writable = 32'hf;
+      end
+      7: begin
+        addr   = REG_RX_STATE;
+        access = REG_RO;
+      end
+      8: begin
+        addr   = REG_RX_HEADER;
+        access = REG_RO;
+      end
+      9: begin
+        addr = REG_IRQ_STATUS;
+        access = REG_W1C;
+        writable = IRQ_ALL;
+      end
+      10: begin
+        addr = REG_IRQ_ENABLE;
+        writable = IRQ_ALL;
+      end
+      11: begin
+        addr   = REG_BER_COUNT;
+        access = REG_RO;
+      end
+      12: begin
+        addr   = REG_BER_STATUS;
+        access = REG_RO;
+      end
+      default: begin
+        addr   = REG_CNT_INNER_CORR + 12'(4 * (index - 13));
+        access = REG_CLR;
+      end
+    endcase
+  endfunction
+
+  function automatic string reg_name(logic [11:0] addr);
+    case (addr)
+      REG_ID: return "ID";
+      REG_VERSION: return "VERSION";
+      REG_CTRL: return "CTRL";
+      REG_FR_CFG: return "FR_CFG";
+      REG_REL_CFG: return "REL_CFG";
+      REG_TX_STATUS: return "TX_STATUS";
+      REG_BER_CFG: return "BER_CFG";
+      REG_RX_STATE: return "RX_STATE";
+      REG_RX_HEADER: return "RX_HEADER";
+      REG_IRQ_STATUS: return "IRQ_STATUS";
+      REG_IRQ_ENABLE: return "IRQ_ENABLE";
+      REG_BER_COUNT: return "BER_COUNT";
+      REG_BER_STATUS: return "BER_STATUS";
+      REG_CNT_INNER_CORR: return "CNT_INNER_CORR";
+      REG_CNT_SC_FLIPS: return "CNT_SC_FLIPS";
+      REG_CNT_OUTER_CORR: return "CNT_OUTER_CORR";
+      REG_CNT_VETO: return "CNT_VETO";
+      REG_CNT_REFUSED: return "CNT_REFUSED";
+      REG_CNT_STALE: return "CNT_STALE";
+      REG_CNT_UNREPLAYED: return "CNT_UNREPLAYED";
+      REG_CNT_CHK_FAIL: return "CNT_CHK_FAIL";
+      REG_CNT_FRAME_UNCORR: return "CNT_FRAME_UNCORR";
+      REG_CNT_FRAME_OUT: return "CNT_FRAME_OUT";
+      REG_CNT_FRAME_DROP: return "CNT_FRAME_DROP";
+      REG_CNT_LOCK: return "CNT_LOCK";
+      REG_CNT_LOSS: return "CNT_LOSS";
+      REG_CNT_SLIP: return "CNT_SLIP";
+      REG_CNT_MFC_JUMP: return "CNT_MFC_JUMP";
+      REG_CNT_TX_LEN_ERR: return "CNT_TX_LEN_ERR";
+      default: return $sformatf("0x%03h", addr);
+    endcase
+  endfunction
+
+  // APB TRANSFER
+  typedef enum {
+    APB_WHEN_OUT_OF_RESET,   // first cycle with i_rst_n high
+    APB_IN_LAST_RESET_CYCLE  // setup phase in the last reset cycle, access phase after it
+  } apb_start_e;
+
+  // Side effects the master applies in the access phase, so that the stimulus can follow a
+  // write in an exact cycle.
+  typedef enum {
+    APB_NO_ACTION,
+    APB_RX_OFF,
+    APB_RX_ON,
+    APB_TX_OFF,
+    APB_TX_ON
+  } apb_action_e;
+
+  class tb_apb_req;
+    bit write;
+    logic [11:0] addr;
+    logic [31:0] wdata;
+    logic [3:0] strb;
+    logic [2:0] prot;
+    apb_start_e start;
+    apb_action_e action;
+    logic [31:0] rdata;
+    bit error;
+    bit done;
+    bit timeout;
+    int unsigned waits;  // access-phase cycles with PREADY low
+    realtime queued;
+    bit irq_at_setup;  // o_irq in the setup cycle, which the read data also reflects
+    longint setup_cycle;
+    longint access_cycle;  // the cycle with PREADY high
+
+    function new(bit write, logic [11:0] addr, logic [31:0] wdata, logic [3:0] strb);
+      this.write = write;
+      this.addr = addr;
+      this.wdata = wdata;
+      this.strb = strb;
+      prot = '0;
+      start = APB_WHEN_OUT_OF_RESET;
+      action = APB_NO_ACTION;
+      done = 0;
+      error = 0;
+      timeout = 0;
+      waits = 0;
+    endfunction
+  endclass
+
   // REFERENCE MODEL
   import "DPI-C" function void bfec_tx_reset();
   import "DPI-C" function void bfec_tx_frame(
@@ -55,6 +267,29 @@ package bfec_tb_pkg;
     output int tuser,
     output int mfc
   );
+  import "DPI-C" function longint bfec_rx_counter(input int id);
+  import "DPI-C" function void bfec_rx_config(
+    input int fr_thresh,
+    input int n_lock,
+    input int n_loss,
+    input int rel_thresh,
+    input int n_burst
+  );
+
+  // counter numbers of the model's receiver
+  localparam int MODEL_LOCKS = 1;
+  localparam int MODEL_LOSSES = 2;
+  localparam int MODEL_SLIPS = 3;
+  localparam int MODEL_INNER_CORR = 6;
+  localparam int MODEL_SC_FLIPS = 9;
+  localparam int MODEL_VETOES = 10;
+  localparam int MODEL_STALE = 12;
+  localparam int MODEL_UNREPLAYED = 14;
+  localparam int MODEL_REFUSED = 15;
+  localparam int MODEL_OUTER_CORR = 18;
+  localparam int MODEL_CONSISTENCY_FAIL = 20;
+  localparam int MODEL_UNCORRECTABLE = 21;
+  localparam int MODEL_FRAMES_OUT = 22;
 
   // RANDOM NUMBERS
   // Every stimulus draw comes from this generator so that a seed gives the same frames in
@@ -98,6 +333,27 @@ package bfec_tb_pkg;
     info = row * INFO_COLS + col;
     cw   = row / OUTER_ROWS;
     return int'(info) - int'(HDR_BITS) - int'(cw * OUTER_PAR);
+  endfunction
+
+  // Block row, column and outer codeword of payload bit n, for messages.
+  function automatic string payload_place(int unsigned n);
+    localparam int unsigned CW_INFO = OUTER_N - OUTER_PAR;  // payload bits of codewords 1..15
+    int unsigned cw;
+    int unsigned offset;
+    if (n < CW_INFO - HDR_BITS) begin
+      cw = 0;
+      offset = n + HDR_BITS;
+    end else begin
+      cw = 1 + (n - (CW_INFO - HDR_BITS)) / CW_INFO;
+      offset = (n - (CW_INFO - HDR_BITS)) % CW_INFO;
+    end
+    return $sformatf(
+        "payload bit %0d (row %0d, column %0d, outer codeword %0d)",
+        n,
+        OUTER_ROWS * cw + offset / INFO_COLS,
+        offset % INFO_COLS,
+        cw
+    );
   endfunction
 
   // Scrambler bits n .. n+count-1 of a frame, bit i of the result is sequence bit n+i.
@@ -187,6 +443,7 @@ package bfec_tb_pkg;
     longint unsigned seed;
     int unsigned frames;  // frames that must be accounted for at the output
     int unsigned start_pos;  // LLR of frame 0 that the stream begins with
+    bit start_set;  // start_pos placed by the test, even at 0
     gap_e gap;
     int unsigned gap_permille;
     ready_e ready;
@@ -203,6 +460,14 @@ package bfec_tb_pkg;
     int unsigned latency_max;
     int unsigned watchdog;
     int unsigned drop_earliest;  // frames after lock before which a drop is an error
+    int unsigned rx_off_frame;  // receive path disabled inside this frame (0: never)
+    int unsigned rx_on_frame;  // and enabled again with the word holding this frame's first LLR
+    int unsigned quiet;  // run on after the last checked frame until the output is idle this long
+    bit loopback;  // payload through the transmit path, its line words back into the receiver
+    int unsigned tx_valid_permille;  // transmit payload beats offered per 1000 cycles
+    int unsigned line_ready_permille;
+    int unsigned tx_restart_frame;  // TX_EN cleared and set again ahead of this frame (0: never)
+    bit tx_cut;  // and cleared in the middle of the previous frame's packet
 
     function new(string name);
       this.name = name;
@@ -224,6 +489,15 @@ package bfec_tb_pkg;
       latency_max = 1800;
       watchdog = 8000;
       drop_earliest = 0;
+      start_set = 0;
+      rx_off_frame = 0;
+      rx_on_frame = 0;
+      quiet = 0;
+      loopback = 0;
+      tx_valid_permille = 1000;
+      line_ready_permille = 1000;
+      tx_restart_frame = 0;
+      tx_cut = 0;
     endfunction
 
     function void add(imp_e kind, int unsigned frame, longint unsigned pos, longint unsigned count,
@@ -257,15 +531,19 @@ package bfec_tb_pkg;
     bit expected;  // the framer is locked on it, so it must come out, and only then
     bit flag_ok;  // a flagged frame is acceptable
     longint last_input_cycle;
+    longint aw_cycle;  // cycle that carried the last LLR of its alignment word
     bit released;
     bit flagged;
     bit dropped;
+    bit discarded;  // lost in a reset of the receive path, so it must not come out
+    byte unsigned tx_line[];  // line bits the model's transmitter sends for it
 
     function new(int unsigned index);
       this.index = index;
       expected = 1;
       flag_ok = 0;
       last_input_cycle = -1;
+      aw_cycle = -1;
     endfunction
 
     function int unsigned distance(input beats_t other);
@@ -289,7 +567,12 @@ package bfec_tb_pkg;
     bit locked_on[];  // the framer is locked on the frame, so it comes out
     bit flag_ok[];
     int unsigned lock_frame;
+    int unsigned lock_frames[$];  // frames whose alignment word completes a lock
+    int unsigned loss_frames[$];  // frames whose alignment word is the last miss before a loss
     int unsigned injected[IMP_KINDS];
+    line_t received[$];  // line frames from the transmit path, waiting for the receiver
+    int unsigned received_index[$];
+    int unsigned tx_next;  // next frame to go into the transmit path
     int unsigned errors;
     int unsigned checks;
 
@@ -297,6 +580,7 @@ package bfec_tb_pkg;
       this.cfg = cfg;
       this.limit = limit;
       next_frame = 0;
+      tx_next = 0;
       errors = 0;
       checks = 0;
       foreach (injected[i]) injected[i] = 0;
@@ -309,6 +593,8 @@ package bfec_tb_pkg;
     // clean word at or after the first one sent in full (later when the test plants a false
     // one), PRESYNC needs N_LOCK clean words in a row, and LOCK releases every frame except
     // the one that meets the N_LOSS-th miss in a row. Any impairment over a word is a miss.
+    // A reset of the receive path drops lock, and the hunt starts again at the frame whose
+    // first word is the first one seen after it.
     function void plan();
       bit aw_hit;
       bit hard[];
@@ -341,11 +627,19 @@ package bfec_tb_pkg;
         end
 
         locked_on[f] = 0;
-        if (locked) begin
+        if (cfg.rx_off_frame > 0 && f == cfg.rx_on_frame) begin
+          locked = 0;
+          hits   = 0;
+        end
+        if (receiver_off(f)) begin
+          locked = 0;
+          hits   = 0;
+        end else if (locked) begin
           misses = aw_hit ? 0 : misses + 1;
           if (misses >= N_LOSS_DEF) begin
             locked = 0;
             hits   = 0;
+            loss_frames.push_back(f);
           end else begin
             locked_on[f] = 1;
           end
@@ -356,6 +650,7 @@ package bfec_tb_pkg;
             misses = 0;
             locked_on[f] = 1;
             first_of_stream[f] = 1;
+            lock_frames.push_back(f);
             if (lock_frame == limit) lock_frame = f;
           end
         end
@@ -366,6 +661,31 @@ package bfec_tb_pkg;
       for (int unsigned f = 0; f < limit; f++)
       flag_ok[f] = cfg.flags_allowed || hard[f] || (f > 0 && hard[f-1]) ||
           (f + 1 < limit && hard[f+1]) || (first_of_stream[f] && cfg.pre_ber > 0.0);
+    endfunction
+
+    // Polarity changes between the alignment words of consecutive locked frames, each of
+    // which the framer counts as a slip.
+    function int unsigned slips();
+      int unsigned count;
+      count = 0;
+      for (int unsigned f = 1; f < limit; f++)
+      if (locked_on[f] && locked_on[f-1] && aw_inverted(f) != aw_inverted(f - 1)) count++;
+      return count;
+    endfunction
+
+    function bit aw_inverted(int unsigned f);
+      longint unsigned aw_first;
+      aw_first = longint'(f) * FRAME_LLRS;
+      foreach (cfg.imps[i])
+      if (cfg.imps[i].kind == IMP_SLIP && cfg.imps[i].first <= aw_first &&
+          cfg.imps[i].last() >= aw_first + AW_W - 1)
+        return 1;
+      return 0;
+    endfunction
+
+    // The receive path is held in reset over the alignment word of the frame.
+    function bit receiver_off(int unsigned f);
+      return cfg.rx_off_frame > 0 && f > cfg.rx_off_frame && f < cfg.rx_on_frame;
     endfunction
 
     function void fill_payload(int unsigned index);
@@ -426,29 +746,81 @@ package bfec_tb_pkg;
       end
     endfunction
 
+    function bit can_build();
+      if (cfg.loopback) return received.size() > 0;
+      return next_frame < limit;
+    endfunction
+
+    // Multiframe counter and stream start of a frame: from the test's first counter on, or in
+    // loopback from 0 at the start of each stream of the transmit path.
+    function void header_of(tb_frame frame);
+      int unsigned first;
+      if (!cfg.loopback) begin
+        frame.mfc   = (cfg.mfc_first + frame.index) % (1 << MFC_W);
+        frame.start = (frame.index == 0);
+        return;
+      end
+      first = (cfg.tx_restart_frame > 0 && frame.index >= cfg.tx_restart_frame) ?
+          cfg.tx_restart_frame : 0;
+      frame.mfc = (frame.index - first) % (1 << MFC_W);
+      frame.start = (frame.index == first);
+    endfunction
+
+    // Next payload for the transmit path: its record, with the line the model sends for it.
+    function tb_frame prepare_tx();
+      tb_frame frame;
+      block_t  prev;
+      frame = new(tx_next);
+      header_of(frame);
+      frame.expected = locked_on[tx_next];
+      frame.flag_ok  = flag_ok[tx_next];
+      fill_payload(tx_next);
+      prev = block;
+      bfec_tx_frame(int'(frame.mfc), int'(cfg.status), int'(frame.start), payload, block, line);
+      if (tx_next > 0 && !frame.start) check_staircase(prev);
+      pack_beats(frame);
+      frame.tx_line = new[LINE_BITS];
+      foreach (line[p]) frame.tx_line[p] = line[p];
+      frames.push_back(frame);
+      tx_next++;
+      return frame;
+    endfunction
+
+    // Next frame of the receiver's input from the transmit path's line, through the channel.
+    function tb_frame build_received();
+      tb_frame frame;
+      next_frame = received_index.pop_front();
+      frame = frames[next_frame];
+      line = received.pop_front();
+      channel(frame);
+      next_frame++;
+      return frame;
+    endfunction
+
+    function void channel(tb_frame frame);
+      if (cfg.pre_ber > 0.0) begin
+        bfec_chan_awgn(line, cfg.pre_ber, 32'(cfg.seed * 7919 + longint'(frame.index)), llr);
+      end else begin
+        foreach (llr[p]) llr[p] = (line[p] != 0) ? byte'(LLR_NEG) : byte'(LLR_POS);
+      end
+      foreach (cfg.imps[i]) inject(cfg.imps[i]);
+    endfunction
+
     // Builds the next frame into llr[] and returns its record.
     function tb_frame build();
       tb_frame frame;
       block_t  prev;
+      if (cfg.loopback) return build_received();
       frame = new(next_frame);
-      frame.mfc = (cfg.mfc_first + next_frame) % (1 << MFC_W);
-      frame.start = (next_frame == 0);
+      header_of(frame);
       frame.expected = locked_on[next_frame];
-      frame.flag_ok = flag_ok[next_frame];
+      frame.flag_ok  = flag_ok[next_frame];
       fill_payload(next_frame);
       prev = block;
       bfec_tx_frame(int'(frame.mfc), int'(cfg.status), int'(frame.start), payload, block, line);
       if (next_frame > 0) check_staircase(prev);
       pack_beats(frame);
-
-      // channel
-      if (cfg.pre_ber > 0.0) begin
-        bfec_chan_awgn(line, cfg.pre_ber, 32'(cfg.seed * 7919 + longint'(next_frame)), llr);
-      end else begin
-        foreach (llr[p]) llr[p] = (line[p] != 0) ? byte'(LLR_NEG) : byte'(LLR_POS);
-      end
-
-      foreach (cfg.imps[i]) inject(cfg.imps[i]);
+      channel(frame);
       frames.push_back(frame);
       next_frame++;
       return frame;
@@ -503,22 +875,39 @@ package bfec_tb_pkg;
     bit run_valid;
     longint unsigned words;
     longint unsigned gaps;
+    longint pause_at;  // no word from this one on until released
 
     function new(tb_cfg cfg, tb_source source);
       this.cfg = cfg;
       this.source = source;
       rng = new(cfg.seed + 17);
-      current = source.build();
+      current = source.can_build() ? source.build() : null;
       pos = cfg.start_pos;
       duty_acc = 0;
       run_left = 0;
       run_valid = 1;
       words = 0;
       gaps = 0;
+      pause_at = -1;
     endfunction
 
     function bit done();
+      return current == null && source.next_frame >= source.limit && !source.can_build();
+    endfunction
+
+    // In loopback the next frame may still be on its way through the transmit path.
+    function bit waiting();
+      if (current == null && source.can_build()) current = source.build();
       return current == null;
+    endfunction
+
+    function bit paused();
+      return pause_at >= 0 && words >= longint'(pause_at);
+    endfunction
+
+    // Index of the input word that carries a stream position.
+    function longint unsigned word_of(longint unsigned position);
+      return (position - longint'(cfg.start_pos)) / longint'(LANES);
     endfunction
 
     function bit valid_next();
@@ -545,9 +934,11 @@ package bfec_tb_pkg;
       endcase
     endfunction
 
-    // Next input word. ended is the index of the frame whose last LLR it carries, or -1.
-    function void next_word(output llr_word_t word, output int ended);
-      ended = -1;
+    // Next input word. ended is the index of the frame whose last LLR it carries, or -1, and
+    // aligned that of the frame whose alignment word it completes.
+    function void next_word(output llr_word_t word, output int ended, output int aligned);
+      ended   = -1;
+      aligned = -1;
       for (int unsigned lane = 0; lane < LANES; lane++) begin
         if (current == null) begin
           word[lane] = '0;
@@ -555,13 +946,240 @@ package bfec_tb_pkg;
         end
         word[lane] = llr_t'(source.llr[pos]);
         pos++;
+        if (pos == AW_W) aligned = int'(current.index);
         if (pos == LINE_BITS) begin
           ended = int'(current.index);
           pos = 0;
-          current = (source.next_frame < source.limit) ? source.build() : null;
+          current = source.can_build() ? source.build() : null;
         end
       end
       words++;
+    endfunction
+  endclass
+
+  // TRANSMIT SIDE: payload packets into the TX AXI4-Stream port, line words out of it
+  class tb_tx;
+    tb_cfg cfg;
+    tb_source source;
+    tb_rand rng;
+    tb_frame packet;  // frame whose packet is offered
+    int unsigned beat;  // next beat of the packet
+    bit tvalid;
+    beat_t tdata;
+    keep_t tkeep;
+    bit tlast;
+    bit line_ready;
+    bit abandon;  // drop the packet in progress at the next edge
+    int unsigned abandoned;
+    longint enable_cycle;  // TX_EN set from this cycle on
+    longint disable_cycle;  // and cleared from this one
+    int unsigned hold_from;  // no packet from this frame on until released
+    longint first_ready;  // first cycle with o_tx_tready high after TX_EN was set
+    line_t line;
+    int unsigned words;  // line words of the frame being captured
+    int unsigned captured;  // line frames complete
+    longint unsigned beats_sent;
+    longint unsigned line_words;
+    longint unsigned line_stalls;
+    int unsigned errors;
+    longint unsigned checks;
+
+    function new(tb_cfg cfg, tb_source source);
+      this.cfg = cfg;
+      this.source = source;
+      rng = new(cfg.seed + 43);
+      packet = null;
+      tvalid = 0;
+      tdata = '0;
+      tkeep = '0;
+      tlast = 0;
+      line_ready = 1;
+      abandon = 0;
+      abandoned = 0;
+      enable_cycle = -1;
+      disable_cycle = -1;
+      hold_from = (cfg.tx_restart_frame > 0) ? cfg.tx_restart_frame : source.limit;
+      first_ready = -1;
+      words = 0;
+      captured = 0;
+      beats_sent = 0;
+      line_words = 0;
+      line_stalls = 0;
+      errors = 0;
+      checks = 0;
+    endfunction
+
+    function void fail(string text);
+      errors++;
+      $error("transmit: %s", text);
+    endfunction
+
+    function void enable(longint cycle);
+      enable_cycle = cycle;
+      first_ready  = -1;
+    endfunction
+
+    // TX_EN cleared: the path is in reset from the given cycle, so a frame part-way out on the
+    // line is abandoned.
+    // Frames not fully out on the line are abandoned, and the source restarts at a packet
+    // boundary with the next frame.
+    function void disable_path(longint cycle);
+      disable_cycle = cycle;
+      checks++;
+      if (!cfg.tx_cut && words != 0)
+        fail($sformatf("TX_EN cleared with %0d words of frame %0d sent", words, captured));
+      if (cfg.tx_cut)
+        $display(
+            "[%0d] transmit: TX_EN cleared with %0d words of line frame %0d taken",
+            cycle - 1,
+            words,
+            captured
+        );
+      words = 0;
+      if (!cfg.tx_cut) return;
+      abandon = 1;
+      for (int unsigned k = captured; k < source.tx_next; k++) begin
+        source.frames[k].expected = 0;
+        abandoned++;
+      end
+      captured = source.tx_next;
+    endfunction
+
+    function void release_hold();
+      hold_from = source.limit;
+    endfunction
+
+    // TX_EN clear in the cycle, going by when each write applies
+    function bit in_reset(longint cycle);
+      if (enable_cycle < 0 || cycle < enable_cycle) return 1;
+      return disable_cycle > enable_cycle && cycle >= disable_cycle;
+    endfunction
+
+    function void load_beat();
+      tdata = packet.beats[beat];
+      tlast = (beat == BEATS_PER_FRAME - 1);
+      tkeep = tlast ? LAST_KEEP : '1;
+    endfunction
+
+    // One clock edge: the transfers of the closing cycle, then the inputs of the next one.
+    function void step(longint cycle, bit rst_low, logic tx_tready, logic line_valid,
+                       logic [LANES-1:0] line_bits);
+      checks++;
+      if ((rst_low || in_reset(cycle)) && (tx_tready !== 1'b0 || line_valid !== 1'b0))
+        fail($sformatf(
+             "cycle %0d: o_tx_tready %b, o_line_valid %b while the transmit path is in reset%s",
+             cycle,
+             tx_tready,
+             line_valid,
+             (!rst_low && disable_cycle >= 0) ? $sformatf(
+                 " (TX_EN clear from cycle %0d)", disable_cycle
+             ) : ""
+             ));
+      if (!in_reset(cycle) && tx_tready === 1'b1 && first_ready < 0) first_ready = cycle;
+
+      // payload beat
+      if (tvalid && tx_tready) begin
+        beats_sent++;
+        beat++;
+        if (beat == BEATS_PER_FRAME) packet = null;
+      end
+
+      // line word; one sent in reset is reported above and not taken
+      if (line_valid === 1'b1 && line_ready && !rst_low && !in_reset(cycle)) capture(line_bits);
+      else if (line_valid === 1'b1) line_stalls++;
+
+      if (abandon) begin
+        abandon = 0;
+        packet  = null;
+        tvalid  = 0;
+      end
+
+      // next cycle: a beat stays offered until taken
+      if (!(tvalid && !tx_tready)) begin
+        if (packet != null && beat < BEATS_PER_FRAME) load_beat();
+        else if (source.tx_next < source.limit && source.tx_next < hold_from) begin
+          packet = source.prepare_tx();
+          beat   = 0;
+          load_beat();
+        end
+        tvalid = packet != null && rng.below(1000) < cfg.tx_valid_permille;
+      end
+      line_ready = rng.below(1000) < cfg.line_ready_permille;
+    endfunction
+
+    // Where the alignment word starts in a captured frame that does not match, for messages.
+    // Which word of an abandoned frame the first captured word equals, for messages.
+    function string first_word_source();
+      for (int unsigned k = 0; k < source.frames.size(); k++) begin
+        if (source.frames[k].expected || source.frames[k].tx_line.size() == 0) continue;
+        for (int unsigned w = 0; w < FRAME_CYCLES; w++) begin
+          bit same;
+          same = 1;
+          for (int unsigned lane = 0; lane < LANES && same; lane++)
+          same = line[lane] == source.frames[k].tx_line[w*LANES+lane];
+          if (same) return $sformatf(", its first word is word %0d of abandoned frame %0d", w, k);
+        end
+      end
+      return "";
+    endfunction
+
+    function string align_at();
+      for (int unsigned start = 0; start + AW_W <= LINE_BITS; start++) begin
+        bit found;
+        found = 1;
+        for (int unsigned i = 0; i < AW_W && found; i++) found = line[start+i] == ALIGN_WORD[i];
+        if (found)
+          return $sformatf(
+              ", alignment word at line position %0d (word %0d, lane %0d)",
+              start,
+              start / LANES,
+              start % LANES
+          );
+      end
+      return ", no alignment word in it";
+    endfunction
+
+    // Every line frame must equal the model transmitter's for the same payload, counter,
+    // status and stream start.
+    function void capture(logic [LANES-1:0] bits);
+      tb_frame frame;
+      int unsigned differ;
+      int first_diff;
+      line_words++;
+      for (int unsigned lane = 0; lane < LANES; lane++) line[words*LANES+lane] = byte'(bits[lane]);
+      words++;
+      if (words < FRAME_CYCLES) return;
+      words = 0;
+      checks++;
+      if (captured >= source.frames.size()) begin
+        fail($sformatf("line frame %0d sent with no payload given for it", captured));
+        captured++;
+        return;
+      end
+      frame = source.frames[captured];
+      differ = 0;
+      first_diff = -1;
+      foreach (line[p])
+      if (line[p] != frame.tx_line[p]) begin
+        differ++;
+        if (first_diff < 0) first_diff = p;
+      end
+      if (differ > 0)
+        fail($sformatf(
+             "line frame %0d (mfc %0d%s): %0d bits differ from the model, the first at line position %0d (codeword %0d, bit %0d)%s%s",
+             captured,
+             frame.mfc,
+             frame.start ? ", stream start" : "",
+             differ,
+             first_diff,
+             first_diff / INNER_N,
+             first_diff % INNER_N,
+             align_at(),
+             abandoned > 0 ? first_word_source() : ""
+             ));
+      source.received.push_back(line);
+      source.received_index.push_back(captured);
+      captured++;
     endfunction
   endclass
 
@@ -576,23 +1194,45 @@ package bfec_tb_pkg;
     keep_t hold_keep;
     bit hold_last;
     bit hold_user;
+    longint stall_first;  // tready held low over these cycles
+    longint stall_last;
     longint unsigned accepted;
     longint unsigned stalled;
+    longint unsigned last_beats;  // tlast beats accepted, short packets included
+    longint unsigned user_beats;  // of which with tuser set
+    longint last_cycles[$];  // cycle of every tlast beat accepted
     int unsigned errors;
     longint unsigned checks;
+
+    // receive path in reset
+    bit rx_off;
+    longint off_cycle;  // first cycle with RX_EN clear
+    bit off_pending;  // a beat offered before the reset is still waiting
+    bit off_held;  // there was one when RX_EN fell
+    bit off_data_error;
+    bit off_open;  // a packet has begun and needs its closing beat
+    bit off_quiet_error;
+    int unsigned closed;  // packets ended by a closing beat
 
     function new(tb_cfg cfg);
       this.cfg = cfg;
       rng = new(cfg.seed + 29);
       beat_count = 0;
       hold = 0;
+      stall_first = -1;
+      stall_last = -1;
       accepted = 0;
       stalled = 0;
+      last_beats = 0;
+      user_beats = 0;
       errors = 0;
       checks = 0;
+      rx_off = 0;
+      closed = 0;
     endfunction
 
     function bit ready_next(longint cycle);
+      if (cycle >= stall_first && cycle <= stall_last) return 0;
       case (cfg.ready)
         READY_ALWAYS: return 1;
         READY_RANDOM: return rng.below(1000) < cfg.ready_permille;
@@ -606,12 +1246,44 @@ package bfec_tb_pkg;
       $error("output: %s", text);
     endfunction
 
-    // One clock edge. Returns 1 when a frame has been completed into beats.
-    function bit sample (bit tvalid, bit tready, beat_t tdata, keep_t tkeep, bit tlast, bit tuser,
-                         output bit frame_user);
+    // Tlast beats accepted up to and including a cycle.
+    function longint unsigned lasts_until(longint cycle);
+      longint unsigned count;
+      count = 0;
+      foreach (last_cycles[i]) if (last_cycles[i] <= cycle) count++;
+      return count;
+    endfunction
+
+    // RX_EN falls at the start of cycle off. From then on only a beat already offered and a
+    // closing beat (tlast and tuser set, tkeep all ones, zero data) may leave.
+    function void receive_off(longint off);
+      rx_off = 1;
+      off_cycle = off;
+      off_quiet_error = 0;
+    endfunction
+
+    function void receive_on();
+      checks++;
+      if (off_pending || off_open)
+        fail("packet still open when the receive path was enabled again");
+      rx_off = 0;
+    endfunction
+
+    // One clock edge, closing cycle. Returns 1 when a frame has been completed into beats.
+    function bit sample (longint cycle, bit tvalid, bit tready, beat_t tdata, keep_t tkeep,
+                         bit tlast, bit tuser, output bit frame_user);
       bit complete;
+      bit closing;
       complete   = 0;
+      closing    = 0;
       frame_user = 0;
+
+      if (rx_off && cycle == off_cycle) begin
+        off_pending = hold;
+        off_held = hold;
+        off_open = hold || beat_count > 0;
+        off_data_error = 0;
+      end
 
       // data held while not accepted
       if (hold) begin
@@ -627,11 +1299,54 @@ package bfec_tb_pkg;
       hold_last = tlast;
       hold_user = tuser;
       if (tvalid && !tready) stalled++;
+
+      // nothing new while the receive path is in reset
+      if (rx_off && cycle >= off_cycle && tvalid && !off_pending) begin
+        checks++;
+        if (!off_open) begin
+          if (!off_quiet_error) fail("tvalid high while the receive path is in reset");
+          off_quiet_error = 1;
+        end else if (tlast !== 1'b1 || tuser !== 1'b1 || tkeep !== '1 || tdata !== '0) begin
+          // reported once; the packet still needs its closing beat
+          if (!off_data_error)
+            fail($sformatf(
+                 "cycle %0d: beat %0d (tlast %b, tuser %b) offered %0d cycles after RX_EN fell is not a closing beat",
+                 cycle,
+                 beat_count,
+                 tlast,
+                 tuser,
+                 cycle - off_cycle
+                 ));
+          off_data_error = 1;
+        end else begin
+          closing = 1;
+        end
+      end
+
       if (!(tvalid && tready)) return 0;
 
       // framing of an accepted beat
       accepted++;
       checks++;
+      if (tlast) begin
+        last_beats++;
+        if (tuser) user_beats++;
+        last_cycles.push_back(cycle);
+      end
+      if (rx_off && cycle >= off_cycle) begin
+        if (off_pending) begin
+          off_pending = 0;
+          off_open = !tlast;
+        end else if (off_data_error && !closing) begin
+          beat_count++;
+          return 0;
+        end else if (closing) begin
+          closed++;
+          off_open   = 0;
+          beat_count = 0;
+          return 0;
+        end
+      end
       if ($isunknown({tdata, tkeep, tlast}) || (tlast && $isunknown(tuser)))
         fail($sformatf("unknown bits in beat %0d", beat_count));
       if (beat_count < BEATS_PER_FRAME) beats[beat_count] = tdata;
@@ -658,12 +1373,13 @@ package bfec_tb_pkg;
   // RECEIVE MODEL
   // The model's frame-level receiver sees the same valid words as the design and releases its
   // frames in input order, with no output buffer. Design frames are paired with model frames
-  // in order, skipping the model frames of the design's counted drops.
+  // in order, skipping the model frames of the design's counted drops and of expected frames
+  // the design never released, so that one missing frame does not shift every later pair.
   class tb_out_frame;
     beats_t beats;
     bit user;
     int unsigned mfc;
-    int unsigned drops_before;  // frames dropped by the design just ahead of this one
+    int unsigned drops_before;  // frames dropped or missed by the design just ahead of this one
 
     function new(input beats_t beats, bit user, int unsigned mfc, int unsigned drops_before);
       this.beats = beats;
@@ -738,9 +1454,26 @@ package bfec_tb_pkg;
                "design released the frame with counter %0d, the model %0d", mine.mfc, theirs.mfc));
         bits = 0;
         foreach (mine.beats[b]) bits += $countones(mine.beats[b] ^ theirs.beats[b]);
-        if (bits != 0)
+        if (bits != 0) begin
           fail($sformatf(
-               "frame with counter %0d: %0d payload bits differ from the model", mine.mfc, bits));
+               "frame with counter %0d (tuser %0b, model %0b): %0d payload bits differ from the model",
+               mine.mfc,
+               mine.user,
+               theirs.user,
+               bits
+               ));
+          if (bits <= 8)
+            for (int unsigned n = 0; n < PAYLOAD_BITS; n++)
+            if (mine.beats[n/AXIS_W][n%AXIS_W] != theirs.beats[n/AXIS_W][n%AXIS_W])
+              $display(
+                  "  %s: design %0b, model %0b",
+                  payload_place(
+                      n
+                  ),
+                  mine.beats[n/AXIS_W][n%AXIS_W],
+                  theirs.beats[n/AXIS_W][n%AXIS_W]
+              );
+        end
       end
     endfunction
 
@@ -767,7 +1500,11 @@ package bfec_tb_pkg;
     int unsigned out_frames;
     int unsigned flagged;
     int unsigned drops;
-    int unsigned drops_reported;  // drops already passed on to the model comparison
+    int unsigned missed;  // expected frames that never came out
+    int unsigned drops_reported;  // drops and misses already passed on to the model comparison
+    int unsigned discarded;
+    int unsigned model_compared;
+    int last_mfc;  // multiframe counter of the last frame out
     int first_drop;  // frame index of the first drop
     int first_release;
     int unsigned errors;
@@ -785,7 +1522,11 @@ package bfec_tb_pkg;
       out_frames = 0;
       flagged = 0;
       drops = 0;
+      missed = 0;
       drops_reported = 0;
+      discarded = 0;
+      model_compared = 0;
+      last_mfc = -1;
       first_drop = -1;
       first_release = -1;
       errors = 0;
@@ -807,6 +1548,7 @@ package bfec_tb_pkg;
       frame = source.frames[index];
       checks++;
       if (!frame.expected) return;
+      if (frame.discarded) return;
       if (cfg.drops_allowed && first_release >= 0) begin
         frame.dropped = 1;
         drops++;
@@ -816,13 +1558,14 @@ package bfec_tb_pkg;
                "frame %0d dropped only %0d frames after lock", index, index - first_release));
         return;
       end
+      missed++;
       fail($sformatf("frame %0d (mfc %0d) was never released", index, frame.mfc));
     endfunction
 
     function void to_model(input beats_t beats, bit user, int unsigned mfc);
       tb_out_frame frame;
-      frame = new(beats, user, mfc, drops - drops_reported);
-      drops_reported = drops;
+      frame = new(beats, user, mfc, drops + missed - drops_reported);
+      drops_reported = drops + missed;
       model.released.push_back(frame);
       model.compare();
     endfunction
@@ -893,8 +1636,11 @@ package bfec_tb_pkg;
 
       for (int unsigned k = next_index; k < found; k++) skip(k);
       frame = source.frames[found];
+      if (frame.discarded)
+        fail($sformatf("frame %0d came out although the receive path was reset", found));
       to_model(beats, user, frame.mfc);
       next_index = found + 1;
+      last_mfc = int'(frame.mfc);
       frame.released = 1;
       frame.flagged = user;
       if (first_release < 0) first_release = found;
@@ -930,13 +1676,34 @@ package bfec_tb_pkg;
       for (int unsigned k = 0; k < cfg.frames && k < source.frames.size(); k++) begin
         checks++;
         if (!source.frames[k].released && source.frames[k].expected &&
-            !source.frames[k].dropped && k >= next_index)
+            !source.frames[k].dropped && !source.frames[k].discarded && k >= next_index)
           fail($sformatf("frame %0d never came out", k));
       end
       if (cfg.check_latency && latency_count == 0) fail("no latency measured");
+      close_model();
+    endfunction
+
+    // Frames not out yet and below a limit are lost in a reset of the receive path.
+    function void discard_pending(int unsigned below);
+      for (int unsigned k = next_index; k < below && k < source.frames.size(); k++) begin
+        if (!source.frames[k].expected || source.frames[k].discarded) continue;
+        source.frames[k].discarded = 1;
+        discarded++;
+      end
+    endfunction
+
+    function void close_model();
       model.close();
       errors += model.errors;
       checks += model.checks;
+      model_compared += model.compared;
+    endfunction
+
+    // The receive path restarts: what came out so far is paired with the model, and a new
+    // model instance takes the words seen from now on.
+    function void restart_model();
+      close_model();
+      model = new();
     endfunction
   endclass
 

@@ -229,18 +229,112 @@ package bfec_tb_tests_pkg;
 
       // REGISTERS
       "counters": begin
-        cfg.seed   = 151;
-        cfg.frames = 8;
+        // A slip over exactly frames 4 and 5 inverts their alignment words whole, so the
+        // framer follows it with no bit in error; the client stall is placed by the testbench.
+        cfg.seed = 151;
+        cfg.frames = 10;
+        cfg.drops_allowed = 1;
+        cfg.quiet = 1500;
+        cfg.add(IMP_SLIP, 4, 0, 2 * FRAME, 1, "slip over frames 4 and 5");
+      end
+      "apb-access": begin
+        cfg.seed   = 152;
+        cfg.frames = 10;
+        cfg.quiet  = 1500;
+      end
+      "rx-disable": begin
+        // Output trails input by about six frames, so frame 10 is the first whose input
+        // meets an output packet in progress.
+        cfg.seed = 153;
+        cfg.frames = 18;
+        cfg.ready = READY_ONE_IN_EIGHT;
+        cfg.rx_off_frame = 10;
+        cfg.rx_on_frame = 12;
+      end
+      "reset-midtraffic": begin
+        cfg.seed   = 154;
+        cfg.frames = 12;
+      end
+      "irq-loss": begin
+        cfg.seed   = 155;
+        cfg.frames = 14;
+        cfg.add(IMP_LOS, 5, 0, 4 * FRAME, 0, "loss over frames 5 to 8");
+      end
+
+      // TRANSMIT PATH IN LOOPBACK
+      "loopback": begin
+        cfg.seed = 171;
+        cfg.frames = 12;
+        cfg.loopback = 1;
+        cfg.tx_valid_permille = 900;
+        cfg.line_ready_permille = 950;
+        cfg.quiet = 1500;
+      end
+      "loopback-awgn": begin
+        cfg.seed = 172;
+        cfg.frames = 10;
+        cfg.loopback = 1;
+        cfg.pre_ber = 5.0e-3;
+      end
+      "tx-restart": begin
+        cfg.seed = 173;
+        cfg.frames = 14;
+        cfg.loopback = 1;
+        cfg.tx_restart_frame = 6;
+      end
+      "tx-cut": begin
+        cfg.seed = 175;
+        cfg.frames = 14;
+        cfg.loopback = 1;
+        cfg.tx_restart_frame = 7;
+        cfg.tx_cut = 1;
+      end
+      "tx-align-like": begin
+        // As align-like, through the transmit path: the receiver starts at word 10 of frame
+        // 0, ahead of the image, hunts it, misses it a frame later and locks on frame 3.
+        cfg.seed = 174;
+        cfg.frames = 10;
+        cfg.loopback = 1;
+        cfg.payload = PAY_ALIGN_LIKE;
+        cfg.start_pos = 10 * LANES;
+        cfg.lock_delay = 1;
       end
 
       default: return null;
     endcase
 
-    // the stream starts at a seeded lane and word unless the test placed it
-    if (cfg.start_pos == 0) begin
+    // The stream starts at a seeded lane and word unless the test placed it. In loopback it
+    // starts on a word boundary, where the transmit path begins.
+    if (cfg.loopback) cfg.start_set = 1;
+    if (cfg.start_pos == 0 && !cfg.start_set) begin
       rng = new(cfg.seed * 31);
       cfg.start_pos = 1 + rng.below(LINE_BITS - 1);
     end
+    return cfg;
+  endfunction
+
+  // The AWGN runs of the counter test, without and with valid gaps.
+  function automatic tb_cfg counters_awgn_config(tb_cfg first, bit gaps);
+    tb_cfg cfg;
+    cfg = new(first.name);
+    cfg.seed = first.seed + 10;
+    cfg.frames = 6;
+    cfg.pre_ber = 1.0e-2;
+    cfg.flags_allowed = 1;
+    cfg.quiet = first.quiet;
+    cfg.start_pos = first.start_pos;
+    if (gaps) cfg.gap = GAP_BURSTY;
+    return cfg;
+  endfunction
+
+  // The stream after a global reset: new frames, the first alignment word in the first word.
+  function automatic tb_cfg after_reset_config(tb_cfg first);
+    tb_cfg cfg;
+    cfg = new(first.name);
+    cfg.seed = first.seed + 10;
+    cfg.frames = first.frames;
+    cfg.start_pos = 0;
+    cfg.start_set = 1;
     return cfg;
   endfunction
 
