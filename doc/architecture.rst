@@ -57,7 +57,7 @@ The plan kept six syndrome slots. The window keeps seven, because the drain of b
 Receive-path reset
 ------------------
 
-The receive units share one reset, ``i_rst_n`` combined with ``rx_en`` and registered once. The output stage keeps the global reset and sees ``rx_en`` on its own, so that a packet already started on the AXI port can close with a flagged tlast beat.
+The receive units share one reset, ``i_rst_n`` combined with ``rx_en``, so they leave reset in the first cycle with ``i_rst_n`` high and ``RX_EN`` set. The output stage keeps the global reset and sees ``rx_en`` on its own, so that a packet already started on the AXI port can close with a flagged tlast beat.
 
 .. include:: arch/framer.rst
 

@@ -53,9 +53,9 @@ module bfec_top
   logic                   tx_ev_len_short;
   logic                   tx_ev_len_long;
 
-  always_ff @(posedge i_clk) begin
-    rx_rst_n <= i_rst_n && rx_cfg.rx_en;
-  end
+  // The receive path leaves reset in the first cycle with i_rst_n high, so a word in that
+  // cycle is taken. RX_EN acts from the cycle after the register write.
+  assign rx_rst_n = i_rst_n && rx_cfg.rx_en;
 
   // FRAMER
   logic fr_valid;
