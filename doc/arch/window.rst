@@ -153,11 +153,11 @@ Each of the 32 syndrome banks has a queue of four entries (slot, entry, 33-bit v
 
 Refusal, evaluated at each decision ``c``:
 
-- ``room(b) = 4 - n(b) - a(b)``, where ``n(b)`` is the number of entries in bank ``b`` at the start of ``c`` and ``a(b)`` the number of inputs (own deltas and crossing targets, before merging) that decision ``c-1`` adds to bank ``b`` at the end of ``c``,
+- ``room(b) = 4 - n(b) - a(b)``, where ``n(b)`` is the number of entries in bank ``b`` at the start of ``c`` and ``a(b)`` the number of queue inputs that the commits of decision ``c-1`` add to bank ``b`` at the end of ``c``: one per committing own delta and one per distinct crossing target of the committing decodes, counted before any merge with entries already queued,
 - for candidate ``d`` in decoder order, ``x(d, b)`` is the number of distinct crossing targets in bank ``b`` among the crossing deltas of candidates ``0 .. d``, and ``u(d, b)`` is ``x(d, b)`` plus the number of candidates among ``0 .. d`` whose own delta is in bank ``b``,
 - candidate ``d`` is refused when some bank ``b`` that receives one of its deltas has ``u(d, b) > room(b)`` or ``x(d, b) > 3``.
 
-Stale and refused candidates count in ``x`` and ``u``. A refused decode is refused whole and counted. Taking the candidates in order means that the first candidate of a cycle always fits a bank with four free entries. An unordered rule (refuse every candidate touching a full bank) was tried first and let two decodes of one cycle, with three crossing targets in one bank, refuse each other in every pass.
+Stale and refused candidates of decision ``c`` count in its ``x`` and ``u``, but a candidate of ``c-1`` that did not commit adds nothing to ``a(b)``. No bank takes more than three crossing targets from one decision. A refused decode is refused whole and counted, and a decode that is both stale and refused counts only as stale. Taking the candidates in order means that the first candidate of a cycle always fits a bank with four free entries. An unordered rule (refuse every candidate touching a full bank) was tried first and let two decodes of one cycle, with three crossing targets in one bank, refuse each other in every pass.
 
 Replays
 ~~~~~~~
@@ -248,6 +248,8 @@ The bench ``dv/units/window/tb_window.sv`` builds blocks with the reference mode
      - two streams with absent passes between them and a start flag: every block drained once, in order
    * - ``gaps``
      - the same stream with and without 30 % input gaps: identical events and drains
+   * - ``pressure``
+     - row codes of set 4 whose crossing deltas all go to bank 7 of set 5, decided in consecutive cycles: the queue reaches four entries, every decode of passes 4 and 5 commits or is refused as worked out by hand from the room rule, and the refused bits are corrected in pass 5
 
 Results
 ~~~~~~~

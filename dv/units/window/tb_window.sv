@@ -392,12 +392,151 @@ module tb_window;
   bit check_stale_min;
   bit check_veto;
   bit check_tile_writes;
+  bit check_pressure;
   int unsigned tile_writes = 0;  // writes of tile (0, 31) of B(3): slot 3, bank 31, address 0
   bit twice;  // run the stream again after a reset, with input gaps, and compare
   longint unreplayed_expected;
   longint stale_min;
   int unsigned storm_pass;
   int unsigned launches = 0;
+
+  // QUEUE PRESSURE
+  // Errors of B(4) as (row, column). Every column but 200 is 7 mod 32, so the crossing deltas of
+  // these row codes of set 4 land in bank 7 of set 5, and rows 135, 140, 145, 150 and 155 decide
+  // in five consecutive cycles of the first half.
+  localparam int unsigned PRESSURE_BANK = 7;
+  localparam int unsigned PRESSURE_ERRORS[17][2] = '{
+      '{135, 7},
+      '{135, 39},
+      '{135, 71},
+      '{140, 103},
+      '{140, 135},
+      '{141, 200},
+      '{145, 167},
+      '{145, 199},
+      '{145, 231},
+      '{150, 263},
+      '{151, 295},
+      '{155, 327},
+      '{156, 359},
+      '{200, 391},
+      '{200, 423},
+      '{201, 455},
+      '{201, 487}
+  };
+
+  typedef enum int {
+    OUT_COMMIT,
+    OUT_REFUSED,
+    OUT_STALE,
+    OUT_DROPPED
+  } outcome_e;
+
+  outcome_e pressure_want[int unsigned];
+  outcome_e pressure_got[int unsigned];
+  int unsigned pressure_repeats = 0;
+  int unsigned bank_peak = 0;
+
+  function automatic int unsigned pressure_key(int unsigned pass, int unsigned set,
+                                               int unsigned code);
+    return (pass << 16) | (set << 10) | code;
+  endfunction
+
+  function automatic string pressure_name(int unsigned key);
+    return $sformatf("pass %0d code (%0d, %0d)", key >> 16, (key >> 10) % 64, key % 1024);
+  endfunction
+
+  // Outcomes derived by hand from the refusal rule, room = 4 - n - a in bank 7.
+  task automatic pressure_expect();
+    // Pass 4, set 4 on lane 1 of the first half.
+    // issue cycle 27: room 4, own delta and three crossing targets fill it exactly
+    pressure_want[pressure_key(4, 4, 135)] = OUT_COMMIT;
+    // issue cycle 28: n 0, a 4, room 0; code 141 only touches banks 8 and 13
+    pressure_want[pressure_key(4, 4, 140)] = OUT_REFUSED;
+    pressure_want[pressure_key(4, 4, 141)] = OUT_COMMIT;
+    // issue cycle 29: n 4, room 0
+    pressure_want[pressure_key(4, 4, 145)] = OUT_REFUSED;
+    // issue cycle 30: n 3, room 1, taken by code 150 before code 151
+    pressure_want[pressure_key(4, 4, 150)] = OUT_COMMIT;
+    pressure_want[pressure_key(4, 4, 151)] = OUT_REFUSED;
+    // issue cycle 31: n 2, a 1, room 1
+    pressure_want[pressure_key(4, 4, 155)] = OUT_COMMIT;
+    pressure_want[pressure_key(4, 4, 156)] = OUT_REFUSED;
+    // issue cycle 40: empty queue, but code 201 brings the crossing targets to four
+    pressure_want[pressure_key(4, 4, 200)] = OUT_COMMIT;
+    pressure_want[pressure_key(4, 4, 201)] = OUT_REFUSED;
+
+    // Pass 5 decodes set 4 at the same cycles. Code 145 meets room 2 and is refused again,
+    // so the column codes of set 5 correct its three bits in the second half.
+    pressure_want[pressure_key(5, 4, 140)] = OUT_COMMIT;
+    pressure_want[pressure_key(5, 4, 145)] = OUT_REFUSED;
+    pressure_want[pressure_key(5, 4, 151)] = OUT_COMMIT;
+    pressure_want[pressure_key(5, 4, 156)] = OUT_COMMIT;
+    pressure_want[pressure_key(5, 4, 201)] = OUT_COMMIT;
+    pressure_want[pressure_key(5, 5, 167)] = OUT_COMMIT;
+    pressure_want[pressure_key(5, 5, 199)] = OUT_COMMIT;
+    pressure_want[pressure_key(5, 5, 231)] = OUT_COMMIT;
+  endtask
+
+  // Outcome of every candidate at its commit decision.
+  always @(posedge i_clk) begin
+    if (check_pressure && i_rst_n) begin
+      for (int unsigned d = 0; d < DECODERS; d++) begin
+        if (u_dut.u_commit.p2_feed_r[d].valid && u_dut.u_commit.p2_feed_r[d].cand) begin
+          int unsigned pass;
+          int unsigned key;
+          outcome_e outcome;
+          pass = launches - 1;
+          key = pressure_key(pass, pass - 3 + u_dut.u_commit.p2_feed_r[d].ofs,
+                             u_dut.u_commit.p2_feed_r[d].code);
+          if (u_dut.u_commit.commit[d]) outcome = OUT_COMMIT;
+          else if (u_dut.u_commit.stale[d]) outcome = OUT_STALE;
+          else if (u_dut.u_commit.refused[d]) outcome = OUT_REFUSED;
+          else outcome = OUT_DROPPED;
+          if (pressure_got.exists(key)) pressure_repeats++;
+          pressure_got[key] = outcome;
+        end
+      end
+      if (u_dut.dq_count[PRESSURE_BANK] > bank_peak) bank_peak <= u_dut.dq_count[PRESSURE_BANK];
+    end
+  end
+
+  task automatic pressure_check();
+    longint refused_want;
+    checks++;
+    if (bank_peak != bfec_sc_win_pkg::DQ_DEPTH)
+      fail($sformatf("queue %0d peaked at %0d entries", PRESSURE_BANK, bank_peak));
+    checks++;
+    if (pressure_repeats != 0)
+      fail($sformatf("%0d codes decided twice in a pass", pressure_repeats));
+    foreach (pressure_want[key]) begin
+      checks++;
+      if (!pressure_got.exists(key)) begin
+        fail({pressure_name(key), ": no candidate"});
+      end else if (pressure_got[key] != pressure_want[key]) begin
+        fail({
+             pressure_name(key),
+             ": ",
+             pressure_got[key].name(),
+             ", expected ",
+             pressure_want[key].name()
+             });
+      end
+    end
+    foreach (pressure_got[key]) begin
+      checks++;
+      if (!pressure_want.exists(key)) begin
+        fail({pressure_name(key), ": unexpected candidate, ", pressure_got[key].name()});
+      end
+    end
+    refused_want = 0;
+    foreach (pressure_want[key]) if (pressure_want[key] == OUT_REFUSED) refused_want++;
+    checks++;
+    if (ev_refused != refused_want || ev_stale != 0) begin
+      fail($sformatf(
+           "%0d refused and %0d stale, expected %0d and 0", ev_refused, ev_stale, refused_want));
+    end
+  endtask
 
   // Add a block to the stream and its expected drain.
   task automatic add_block(int unsigned b, int gap_percent = 0, int idle_after = 0,
@@ -456,6 +595,7 @@ module tb_window;
     check_stale_min = 1'b0;
     check_veto = 1'b0;
     check_tile_writes = 1'b0;
+    check_pressure = 1'b0;
     twice = 1'b0;
     storm_pass = 0;
     case (test_case)
@@ -547,6 +687,17 @@ module tb_window;
         check_flips = 1'b1;
         flips_expected = 11;
         check_tile_writes = 1'b1;
+      end
+      "pressure": begin
+        // Row codes of set 4 whose crossing deltas all go to bank 7 of set 5, decided in
+        // consecutive cycles of pass 4 so that queue 7 fills and the refusal rule acts.
+        nblocks = 8;
+        for (int unsigned b = 0; b < nblocks; b++) make_block(b, b == 0, 1'b0);
+        foreach (PRESSURE_ERRORS[e]) inject(4, PRESSURE_ERRORS[e][0], PRESSURE_ERRORS[e][1]);
+        pressure_expect();
+        check_pressure = 1'b1;
+        check_flips = 1'b1;
+        flips_expected = $size(PRESSURE_ERRORS);
       end
       "storm": begin
         // Pass 6 (sets 3 to 6, set 3 retiring in the second half) with every decision between
@@ -705,6 +856,7 @@ module tb_window;
       checks++;
       if (ev_veto == 0) fail("no decode was vetoed");
     end
+    if (check_pressure) pressure_check();
     if (errors == 0 && checks != 0) $display("TEST PASSED (%0d checks)", checks);
     else $fatal(1, "TEST FAILED: %0d of %0d checks", errors, checks);
     $finish;
