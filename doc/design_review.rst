@@ -95,7 +95,7 @@ The plan was reviewed against the requirements before any RTL was written, by re
    * - R4
      - A saturated burst over one information circulant is a codeword, so no check fails, its bits are marked reliable and their correction is vetoed.
      - serious
-     - Line order walks across the eight circulants and sends the parity in mid-codeword. Every run of 10 or more inverted LLRs inside a codeword fails at least 8 checks, the default ``n_burst``.
+     - Line order walks across the eight circulants and sends the parity in mid-codeword. Every run of 10 or more inverted LLRs inside a codeword fails at least 8 checks, the default ``n_burst``. A pattern that inverts exactly one circulant's 32 scattered bits is still an inner codeword, and its frame is flagged rather than recovered (a known issue).
      - ``test-ldpc-pkg`` (every run of 10 or more), ``test-top-circulant-burst``
    * - R5
      - A 16-bit burst over the stream-start flag fakes a stream start and disables a whole set.
