@@ -63,13 +63,21 @@ The window has two schedules:
 
 The model applies bit flips at the commit decision, and reads syndromes through the store and its queues exactly as that note describes them. Overflowing a queue past four entries would break the refusal rule, and it is counted (``BFEC_CNT_QUEUE_OVERFLOW``), never hidden.
 
+The refusal rule is modelled as the note gives it:
+
+- the candidates of a decision are taken in decoder order (0 to 9), also at the half boundary, where the commit order used by the stale rule differs,
+- the running counts ``x`` and ``u`` include stale and refused candidates, and a bank takes at most three crossing targets per decision,
+- ``a(b)`` counts only the committing decodes of the previous decision, one input per own delta and one per distinct crossing target,
+- the crossing targets of a bank enter its queue in the order of their first delta among all candidates of the decision, committing or not.
+
+The replay list is taken at cycle 190 of the pass, so it holds the stale codes decided before that cycle.
+
 When the framer loses lock, or at ``bfec_rx_end_input``, the last frame is finished without a right neighbour and the window runs passes with an absent newest block until every held block has been drained.
 
 The framer follows the rules of the specification and its settled points (the hunt resumes after the word that returned to HUNT, a slip clears the miss count, the slip test reads a zero LLR as 0 in either polarity). The model also takes these readings, which agree with the framer and output-stage notes:
 
 - Hits are judged on the mismatch count ``c`` of the received hard decisions. A hit in polarity 0 is ``c <= T`` and in polarity 1 ``c >= 128 - T``, and PRESYNC and LOCK test the recorded or current polarity first. A window that passes both tests is therefore a hit of that polarity, and in HUNT it is a normal hit.
 - When codeword 0 of the first frame after reset cannot be corrected, the counter is taken from the received header. Later frames use the previous counter plus one, across streams.
-- The replay list holds the stale codes decided before cycle 203 of the pass.
 
 Checks
 ------
@@ -84,13 +92,51 @@ Checks
    * - ``test-model-rx``
      - receiver on clean streams at lane offsets 0 and 517, AWGN at 5e-3 and 1e-2, a slip inside a frame, a slip across an alignment word, bursts over whole codewords across rows, six frames of loss of signal and the relock
    * - ``test-model-window``
-     - the window alone on blocks with random errors near its threshold, both schedules: after every pass each stored syndrome equals the syndrome of the stored bits, and no delta queue overflows; the shared bit of two decodes committed in one cycle at the half boundary is flipped once (even and odd passes, one and two stale decodes); a reliable bit vetoes its decodes
+     - the window alone on blocks with random errors near its threshold, both schedules: after every pass each stored syndrome equals the syndrome of the stored bits, and no delta queue overflows; the shared bit of two decodes committed in one cycle at the half boundary is flipped once (even and odd passes, one and two stale decodes); a reliable bit vetoes its decodes; the ordered refusal case below
    * - ``test-model-galois`` (``-staircase`` and ``-outer``)
      - the galois package rebuilds both codes from the field polynomials in ``bfec_gf_pkg.sv`` and confirms both generators, then decodes random correctable and uncorrectable patterns that the model must decode identically, and checks the row codes and outer codewords of transmitted frames
    * - ``test-model-perf-short``
      - 24 frames at pre-FEC BER 1e-2 through both chains, no output error
    * - ``test-model-perf-burst``
      - 24 frames at 5e-3 with a wrong-sign burst (32 to 631 LLRs) and an erasure run (100 to 999 LLRs) in every frame, no silent failure
+
+The ordered refusal case puts single errors into rows of ``B(6)`` so that the lane-1 decodes of set 6 in the first half of pass 6 send every crossing delta to bank 7 of set 7, which no decode reads before pass 7. The bits still wrong after pass 6 are therefore exactly those of the refused decodes. The expected outcome was worked out by hand from the room rule:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Decision (``τ``)
+     - Rows (column of the error)
+     - ``n(7)``
+     - ``a(7)``
+     - ``room(7)``
+     - Refused
+   * - 61
+     - 200 (7), 201 (39), 202 (71), 203 (103), 204 (135)
+     - 0
+     - 0
+     - 4
+     - 203 and 204 (``x`` 4 and 5)
+   * - 62
+     - 205 (167), 206 (199)
+     - 0
+     - 3
+     - 1
+     - 206 (``u`` 2)
+   * - 63
+     - 210 (231)
+     - 3
+     - 1
+     - 0
+     - 210
+   * - 64
+     - 215 (263)
+     - 3
+     - 0
+     - 1
+     - none
+
+Pass 6 must therefore make 5 flips and 4 refusals, with no stale decode, and the run must end with all nine errors corrected and no further refusal. We checked that the case fails with the earlier window model (unordered rule, two crossing targets, room reserved for every candidate of the previous decision), and with the current one changed to allow two crossing targets or to count the crossing targets of every candidate in ``a(b)``.
 
 ``test-model-galois`` installs the Python packages pinned in ``dv/model/requirements.txt`` into a virtual environment under ``build/model``. Each half took 29 to 36 s here on a shared 8-core machine, most of it in the package's own compilation and its decoders, which take about 0.1 s per staircase pattern and 0.7 s per outer pattern. That cost sets the number of patterns (100 correctable and 60 beyond t for the staircase code, 10 and 3 for the outer code), while the self-test covers the decoders more widely.
 

@@ -5,9 +5,10 @@
 
 #define BANKS 32
 #define QUEUE_DEPTH 4
+#define MAX_CROSS_TARGETS 3     /* per bank and decision */
 #define QUEUE_ROOM 16           /* room past the depth, so an overflow is seen, never hidden */
 #define LATENCY 21              /* syndrome read to commit decision */
-#define LIST_CYCLE 203          /* replay list taken */
+#define LIST_CYCLE 190          /* replay list taken */
 #define REPLAY_FIRST_STRIPE 64
 #define REPLAY_LAST_STRIPE 69
 #define MAX_CYCLES 400
@@ -55,8 +56,7 @@ typedef struct {
     int decided_count[2];
     int pending[TARGET_SETS][BFEC_ROWS];
     int last_write[TARGET_SETS][BFEC_ROWS];
-    int prev_fit[BANKS];
-    int prev_need[BANKS];
+    int prev_inputs[BANKS];  /* queue inputs of the commits of the last decision */
     decode_t decodes[MAX_DECODES];
     int decode_count;
     int by_cycle[MAX_CYCLES][10];
@@ -183,53 +183,70 @@ static int commit_before(const decode_t *a, const decode_t *b)
     return a->decoder < b->decoder;
 }
 
+typedef struct {
+    long set;
+    int code;
+} target_t;
+
+/* Adds a crossing target to the distinct targets of a decision, kept in the order of their first
+ * delta. Returns 1 when the target is new. */
+static int add_target(target_t *list, int *count, long set, int code)
+{
+    for (int e = 0; e < *count; e++)
+        if (list[e].set == set && list[e].code == code)
+            return 0;
+    list[*count].set = set;
+    list[*count].code = code;
+    (*count)++;
+    return 1;
+}
+
 static void decide(int tau)
 {
     bfec_window_t *win = ps.win;
-    int order[10];
     int count = ps.by_cycle_count[tau];
+    const int *cycle = ps.by_cycle[tau];  /* filled by issue() in decoder order */
+    int order[10];
+    int refused[10];
+    int room[BANKS];
     int own[BANKS];
     int cross[BANKS];
-    long cross_set[BANKS][30];
-    int cross_code[BANKS][30];
-    int fit[BANKS];
+    target_t targets[10 * 3];
+    int target_count = 0;
 
-    /* demand per bank over every candidate, stale ones included */
+    /* refusal: candidates in decoder order, running counts per bank */
+    for (int b = 0; b < BANKS; b++)
+        room[b] = QUEUE_DEPTH - ps.queue[b].count - ps.prev_inputs[b];
     memset(own, 0, sizeof(own));
     memset(cross, 0, sizeof(cross));
     for (int i = 0; i < count; i++) {
-        const decode_t *d = &ps.decodes[ps.by_cycle[tau][i]];
+        const decode_t *d = &ps.decodes[cycle[i]];
+        refused[i] = 0;
         if (!is_candidate(d))
             continue;
-        own[d->code % BANKS]++;
+        int banks[4];
+        banks[0] = d->code % BANKS;
+        own[banks[0]]++;
         for (int n = 0; n < d->count; n++) {
             long set;
             int code;
             uint64_t value;
             crossing(d, n, &set, &code, &value);
-            int b = code % BANKS;
-            int seen = 0;
-            for (int e = 0; e < cross[b]; e++)
-                seen |= cross_set[b][e] == set && cross_code[b][e] == code;
-            if (!seen) {
-                cross_set[b][cross[b]] = set;
-                cross_code[b][cross[b]] = code;
-                cross[b]++;
-            }
+            banks[n + 1] = code % BANKS;
+            cross[banks[n + 1]] += add_target(targets, &target_count, set, code);
         }
-    }
-    for (int b = 0; b < BANKS; b++) {
-        int reserved = ps.prev_fit[b] ? ps.prev_need[b] : 0;
-        fit[b] = cross[b] <= 2 && own[b] + cross[b] <= QUEUE_DEPTH - ps.queue[b].count - reserved;
-        ps.prev_fit[b] = fit[b];
-        ps.prev_need[b] = own[b] + cross[b];
+        for (int n = 0; n <= d->count; n++) {
+            int b = banks[n];
+            refused[i] |= own[b] + cross[b] > room[b] || cross[b] > MAX_CROSS_TARGETS;
+        }
     }
 
     /* commit order: first half before the rest, then decoder index */
     for (int i = 0; i < count; i++)
-        order[i] = ps.by_cycle[tau][i];
+        order[i] = i;
     for (int i = 1; i < count; i++)
-        for (int k = i; k > 0 && commit_before(&ps.decodes[order[k]], &ps.decodes[order[k - 1]]); k--) {
+        for (int k = i; k > 0 && commit_before(&ps.decodes[cycle[order[k]]],
+                                               &ps.decodes[cycle[order[k - 1]]]); k--) {
             int t = order[k];
             order[k] = order[k - 1];
             order[k - 1] = t;
@@ -238,7 +255,7 @@ static void decide(int tau)
     int commits[10];
     int commit_count = 0;
     for (int i = 0; i < count; i++) {
-        decode_t *d = &ps.decodes[order[i]];
+        decode_t *d = &ps.decodes[cycle[order[i]]];
         int t = target_index(d->set);
         int stale = ps.pending[t][d->code] > 0 || ps.last_write[t][d->code] >= d->read;
 
@@ -255,15 +272,7 @@ static void decide(int tau)
         }
         if (!is_candidate(d))
             continue;
-        int refused = !fit[d->code % BANKS];
-        for (int n = 0; n < d->count; n++) {
-            long set;
-            int code;
-            uint64_t value;
-            crossing(d, n, &set, &code, &value);
-            refused |= !fit[code % BANKS];
-        }
-        if (refused) {
+        if (refused[order[i]]) {
             win->count.refused++;
             continue;
         }
@@ -286,10 +295,10 @@ static void decide(int tau)
             if (target_tracked(set))
                 ps.pending[target_index(set)][code]++;
         }
-        commits[commit_count++] = order[i];
+        commits[commit_count++] = cycle[order[i]];
     }
 
-    /* queue order: own deltas by decoder, then crossing deltas by decoder and position */
+    /* queue order: own deltas by decoder, then crossing targets by first delta among all candidates */
     for (int i = 1; i < commit_count; i++)
         for (int k = i; k > 0 && ps.decodes[commits[k]].decoder < ps.decodes[commits[k - 1]].decoder; k--) {
             int t = commits[k];
@@ -298,19 +307,29 @@ static void decide(int tau)
         }
     int slot = tau & 1;
     ps.decided_count[slot] = 0;
+    memset(ps.prev_inputs, 0, sizeof(ps.prev_inputs));
     for (int i = 0; i < commit_count; i++) {
         const decode_t *d = &ps.decodes[commits[i]];
         delta_t *x = &ps.decided[slot][ps.decided_count[slot]++];
         x->set = d->set;
         x->code = d->code;
         x->value = d->syn;
+        ps.prev_inputs[d->code % BANKS]++;
     }
-    for (int i = 0; i < commit_count; i++) {
-        const decode_t *d = &ps.decodes[commits[i]];
-        for (int n = 0; n < d->count; n++) {
-            delta_t *x = &ps.decided[slot][ps.decided_count[slot]++];
-            crossing(d, n, &x->set, &x->code, &x->value);
+    for (int e = 0; e < target_count; e++) {
+        int hit = 0;
+        for (int i = 0; i < commit_count; i++) {
+            const decode_t *d = &ps.decodes[commits[i]];
+            for (int n = 0; n < d->count; n++) {
+                delta_t x;
+                crossing(d, n, &x.set, &x.code, &x.value);
+                if (x.set != targets[e].set || x.code != targets[e].code)
+                    continue;
+                ps.decided[slot][ps.decided_count[slot]++] = x;
+                hit = 1;
+            }
         }
+        ps.prev_inputs[targets[e].code % BANKS] += hit;
     }
 }
 

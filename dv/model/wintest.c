@@ -141,6 +141,58 @@ static void test_veto(void)
     CHECK(residual == 1, "veto: %ld wrong bits left, expected the reliable one only", residual);
 }
 
+/* Pass 6 decodes set 6 on lane 1 in its first half, and set 7, which takes the crossing deltas of
+ * these row codes, is not decoded before pass 7. The bits left wrong after pass 6 are therefore
+ * exactly those of the refused decodes. Every crossing target is in bank 7 of set 7, and the own
+ * deltas go to other banks:
+ *   decision 61, rows 200..204: n 0, a 0, room 4, x 1..5, so rows 203 and 204 are refused (x > 3)
+ *   decision 62, rows 205, 206: n 0, a 3, room 1, so row 206 is refused (u 2)
+ *   decision 63, row 210: n 3, a 1, room 0, so it is refused
+ *   decision 64, row 215: n 3, a 0 because row 210 did not commit, room 1, so it commits */
+static void test_ordered_refusal(void)
+{
+    static const int error[][3] = {
+        /* row, column, refused in pass 6 */
+        {200, 7, 0},   {201, 39, 0},  {202, 71, 0},  {203, 103, 1}, {204, 135, 1},
+        {205, 167, 0}, {206, 199, 1}, {210, 231, 1}, {215, 263, 0},
+    };
+    const int errors = sizeof(error) / sizeof(error[0]);
+
+    drained = 0;
+    residual = 0;
+    bfec_window_init(&win, on_drain, NULL);
+    win.exact = 1;
+    for (int b = 0; b < 6; b++)
+        push(b, 0);
+
+    bfec_block_info_t info = {0, 6, 0, 0};
+    memcpy(hard, sent[6], BFEC_BLOCK_BITS);
+    for (int e = 0; e < errors; e++)
+        hard[BFEC_COLS * error[e][0] + error[e][1]] ^= 1;
+    bfec_window_push(&win, hard, rel, 0, &info);
+
+    printf("ordered refusal, pass 6: flips %lld, refused %lld, stale %lld\n", win.count.flips,
+           win.count.refused, win.count.stale);
+    CHECK(win.count.refused == 4, "pass 6: %lld refused, expected 4", win.count.refused);
+    CHECK(win.count.flips == 5, "pass 6: %lld flips, expected 5", win.count.flips);
+    CHECK(win.count.stale == 0 && win.count.overflow == 0, "pass 6: %lld stale, %lld overflows",
+          win.count.stale, win.count.overflow);
+    for (int e = 0; e < errors; e++) {
+        int wrong = win.bits[6 % WIN_SLOTS][BFEC_COLS * error[e][0] + error[e][1]] !=
+                    sent[6][BFEC_COLS * error[e][0] + error[e][1]];
+        CHECK(wrong == error[e][2], "B(6)[%d][%d] after pass 6: %s", error[e][0], error[e][1],
+              wrong ? "still wrong" : "corrected");
+    }
+    CHECK(bfec_window_check(&win) == 0, "pass 6 left the store inconsistent");
+
+    for (int b = 7; b < BLOCKS; b++)
+        push(b, 0);
+    bfec_window_flush(&win);
+    CHECK(residual == 0 && win.count.flips == errors, "ordered refusal: %ld wrong bits left, %lld flips",
+          residual, win.count.flips);
+    CHECK(win.count.refused == 4, "%lld refused over the whole run, expected 4", win.count.refused);
+}
+
 int main(void)
 {
     bfec_rng_seed(&rng, 17);
@@ -155,6 +207,7 @@ int main(void)
     /* odd pass: (j-1, 511) in the first half and (j, 0) and (j, 100) in the second */
     test_crossing(7, 511, 0, 100, 2);
     test_veto();
+    test_ordered_refusal();
 
     printf("%ld checks, %ld failed\n", checks, failures);
     if (failures || checks == 0) {
