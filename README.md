@@ -6,6 +6,8 @@ Bradawl-FEC is a 400 Gb/s forward-error-correction decoder and framer for a cohe
  LLR 1152x5 --> framer --> ldpc_dec --> handoff --> sc_window <--> bch_dec x10
                                                         |
  AXI out <-- rx_out <-- outer_dec <---------------------+ drain
+ AXI in --> tx_frame --> tx_sc_enc --> ldpc_enc --> 1152 hard bits
+ APB --> regs (configuration, counters, interrupts)
 ```
 
 ## Features
@@ -15,6 +17,8 @@ Bradawl-FEC is a 400 Gb/s forward-error-correction decoder and framer for a cohe
 - Hard bits with one reliability bit each, with a burst rule that marks whole codewords unreliable.
 - Staircase window of five blocks in 224 macros, ten syndrome-domain BCH(1024,991) decoders, a reliability veto and in-flight tracking of syndrome updates.
 - Outer BCH decoder, row-code consistency check, descrambler and an output buffer that cuts through.
+- Transmit encoder and frame builder, 1,024-bit payload in, 1,152 coded bits out.
+- APB4 register file with configuration, saturating event counters, a pre-FEC BER estimate and interrupts; the software header is `include/bfec_regs.h`.
 
 ## Layout
 
@@ -23,7 +27,8 @@ Bradawl-FEC is a 400 Gb/s forward-error-correction decoder and framer for a cohe
 | `rtl/` | RTL, one folder a unit, `.f` file lists (`rtl/bfec.f` is the whole design) |
 | `dv/` | reference model (C over DPI), unit benches, top-level testbench, formal proofs, mutants |
 | `doc/` | interface specification, microarchitecture, design review, verification plan |
-| `syn/` | timing constraints |
+| `syn/` | timing constraints and layout settings |
+| `include/` | register header for software |
 | `tools/` | the commands of the simulator, synthesis, router and equivalence checker, with versions |
 
 ## Build and test
@@ -31,16 +36,35 @@ Bradawl-FEC is a 400 Gb/s forward-error-correction decoder and framer for a cohe
 The test command, which CI runs through `.ci/run`, is
 
 ```
-make lint elab test
+make lint elab formal mutants test
 ```
 
-`make lint` runs Verilator with `-Wall` and slang on the whole design, `make elab` reads it for synthesis and refuses latches, loops, undriven and multiply driven nets, and `make test` runs every unit and top-level test and ends with a count of passes and failures. The tools and their versions are listed in `tools/README.rst`.
+`make lint` runs Verilator with `-Wall` and slang on the whole design, and `make elab` reads it for synthesis and refuses latches, loops, undriven and multiply driven nets. `make formal` runs the SymbiYosys proofs and `make mutants` the mutant table. `make test` runs every unit and top-level test and ends with a count of passes and failures. A test listed in `dv/known_failures.txt` still runs and is counted as failed, but does not fail the suite. `make perf` runs the accuracy targets in the C model (about 12 minutes on 8 cores). The tools, their versions and the step each runs are listed in `tools/README.rst`.
 
 ## Measured results
 
-No figure is claimed yet.
+Each figure names the make target that measured it. The accuracy figures come from the C reference model, the others from simulation of the RTL.
+
+| Requirement | Target | Measured | Make target |
+|---|---|---|---|
+| Latency, a frame's last input to its last output, full rate | at most 1,800 cycles | 1,638 cycles, every frame | `make test-top-full-rate` |
+| Fixed-point loss against the floating-point model at post-FEC BER 1e-5 | at most 0.1 dB | 0.038 dB | `make perf` |
+| Post-FEC BER at pre-FEC BER 1.0e-2, over 2 x 10^8 payload bits | below 1e-6 | no bit in error | `make perf` |
+| Unflagged frames that differ from the payload, over the BER sweeps | zero | zero in about 18,000 frames | `make perf` |
+| Framer lock time from any lane and phase | within three frames | 1.01 to 1.89 frames, 12 starts | `make test-framer-lock` |
+| Lock held at pre-FEC BER 5e-2 | 1,000 frames | 1,003 frames, no miss, at a measured 5.03e-2 | `make test-framer-hold` |
+| Staircase pass length | at most 250 cycles | 231 cycles, 250 with six replay stripes | `make test-window-storm` |
+| 100% input valid, tready high | no frame lost | 108 of 108 frames out | `make test-top-full-rate TOP_LONG_FRAMES=110` |
+| 93.7% input valid, tready low one cycle in eight | no frame lost | 108 of 108 frames out | `make test-top-bp-937 TOP_LONG_FRAMES=110` |
+| 100% input valid, tready low one cycle in eight | no frame lost | missed: 7 of 108 frames dropped whole, the first at frame 16 | `make test-top-bp-full TOP_LONG_FRAMES=110` |
+
+The default suite runs these top-level cases over 40 frames. The framer's lock hysteresis and the delta queues' freedom from lost updates are proved without a depth bound by `make formal`. `make mutants` applies 30 one-line RTL faults to copies of the design, each against its own test.
 
 ## Known issues
 
-- The transmit encoder, the frame builder and the APB register file are not built. Their ports are idle, every APB access ends with PSLVERR, and the receive path runs with the configuration defaults of `doc/interface.rst`.
-- The requirement that frames are neither lost nor stalled at 100% input valid with tready low one cycle in eight cannot be met with these ports (239 beats a frame against 224 beats of port capacity). Frames are dropped whole and counted.
+- The requirement that frames are neither lost nor stalled at 100% input valid with tready low one cycle in eight cannot be met with these ports: a frame is 239 beats and the port carries 224 beats per 256 cycles. Frames are dropped whole and counted, from frame 16 on (`make test-top-bp-full`).
+- `test-top-circulant-burst` fails: inverting exactly the 32 scattered bits of one information circulant gives another inner codeword, so its bits are marked reliable and the veto blocks their correction. The frame is flagged, never passed wrong. No contiguous burst produces this pattern.
+- With the default `n_burst` of 8, the burst rule also fires on AWGN: at pre-FEC BER 1e-2 it marks 38% of codewords unreliable, which removes the veto's protection from their bits. The accuracy targets above are met with it.
+- The framer's slip test reads the parity of three codewords. At pre-FEC BER 5e-2 a burst over the alignment word is taken for a slip about 4% of the time, by estimate, and about 6% of real slips are missed at the first word.
+- Payload that imitates the alignment word at several positions in every frame delayed lock to 4.8 frames in `make test-framer-fake`. Scrambled client data makes this rare.
+- The pre-FEC BER register counts corrections where they happen, about six frames ahead of the output frames that close its window.
