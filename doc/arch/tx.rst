@@ -90,7 +90,7 @@ Every packet is one frame. Payload bit ``n`` of the frame is bit ``n mod 1024`` 
 - The multiframe counter is 0 for the first frame after a reset and counts frames from there, wrapping at 16 bits.
 - The stream-start field holds ``START_PATTERN`` on the first frame after a reset and zero on every other frame. The staircase encoder takes the block before that frame as all zero.
 
-A reset of the path is ``i_rst_n`` low, or ``i_tx_en`` low, which holds the transmit path alone in reset. In every cycle in which either input is low, ``o_tx_tready`` and ``o_line_valid`` are low, so no transfer takes place. Every frame that has not fully left on the line is abandoned, including one whose packet was complete, and its remaining line words never appear. After the reset the path accepts the first beat in the third cycle with both inputs high, and that beat opens a new packet and a new stream. A source that was in mid-packet must therefore restart at a packet boundary, because any beats it sends after the reset are taken as a new packet.
+A reset of the path is ``i_rst_n`` low, or ``i_tx_en`` low, which holds the transmit path alone in reset. In every cycle in which either input is low, ``o_tx_tready`` and ``o_line_valid`` are low, so no transfer takes place. Every frame that has not fully left on the line is abandoned, including one whose packet was complete, and its remaining line words never appear. A word taken in the last cycle with both inputs high has left, so the abandoned frame continues from the word after it. After the reset the path accepts the first beat in the third cycle with both inputs high, and that beat opens a new packet and a new stream. A source that was in mid-packet must therefore restart at a packet boundary, because any beats it sends after the reset are taken as a new packet.
 
 Datapath
 ~~~~~~~~
@@ -210,7 +210,9 @@ Verification
 
 The bench ``dv/units/tx/tb_tx.sv`` drives random packets and compares every line word, bit for bit, with the reference model's transmitter ``bfec_tx_frame``. The expected frame is built when a packet's first beat is accepted, from the first 239 beats of the packet with ``tkeep`` applied and zero padding, with the status seen at that handshake and the counter and start flag that the rules above give. The model is reset by the start flag, as the path is. A small C layer (``tb_tx.c``) holds the model's frame and hands it over a beat or a line word at a time, because a frame-sized DPI array unrolls into very large C++ under Verilator.
 
-The bench also checks ``o_ev_frame`` in every cycle, the length events per packet, that no handshake is offered in reset, that the first beat after a reset is taken in the third cycle, that no word is missing or extra, and, in the full-rate case, that the line carries a word in every cycle and the first word comes at most 10 cycles after the first beat.
+The bench also checks ``o_ev_frame`` in every cycle, the length events per packet, that no handshake is offered in reset, that the first beat after a reset is taken in the third cycle, that no word is missing or extra, and, in the full-rate case, that the line carries a word in every cycle and the first word comes at most 10 cycles after the first beat. After a reset or a cut every word on the line is also compared with the unsent words of the abandoned frames until the first frame of the new stream has left, and after a cut the first word must be word 0 of a frame that opens a stream.
+
+The cut case clears ``i_tx_en`` after a chosen line word of the frame on the line (23 points from word 0 to word 255) or after a chosen payload beat (10 points from beat 0 to beat 238). The first disabled cycle comes 1 to 10 cycles after that point, and ``i_tx_en`` stays low for 1 to 4 cycles. Around each fall ``i_line_ready`` follows one of six patterns: random, high in the last enabled cycle and low in the first disabled one, low from six cycles before the fall so that the head is held and words are in flight, low across the fall, high in the last enabled cycle after two low cycles, and low for four cycles from the fall.
 
 .. list-table::
    :header-rows: 1
@@ -242,12 +244,16 @@ The bench also checks ``o_ev_frame`` in every cycle, the length events per packe
    * - ``test-tx-txen``
      - ``i_tx_en`` low with the line idle, after a packet's last beat with its frame still in the path, and for one cycle in mid-packet
      - 6 of 8
-     - 4,140
+     - 4,652
    * - ``test-tx-reset``
      - random start state, a 3-cycle and a 1-cycle reset in mid-frame, a beat offered in the first cycle after each
      - 5 of 7
-     - 3,507
+     - 3,914
+   * - ``test-tx-cut``
+     - 129 cuts of ``i_tx_en`` at line words and payload beats, line ready forced around each, 10% idle payload, 20% line stalls
+     - 10 of 195
+     - 76,484
 
-All seven pass in the simulator in about two seconds each. They also pass with seeds 11 to 20, and the bench builds and passes under Verilator with a random start state. Faults planted by hand were caught in the header fields, the scrambler advance, the codeword boundary of the outer encoder, the first-block rule, the accumulator overwrite, the bank swap, the row stepping, the parity column order, the inner check wiring, the length repair, the ``tkeep`` mask, the beat retirement, the line buffer order, the frame event, the credit count and the gating by ``i_tx_en``. Three planted faults had no effect, and each was shown equivalent: the fine shift ignoring bit 0 (every offset is even), a span test of ``>=`` for ``>`` (no pair ends on a beat boundary) and the header read from the window instead of the coarse stage (it cannot change within a frame).
+The first seven pass in the simulator in two to four seconds each and ``test-tx-cut`` in about ten. All eight also pass with seeds 11 to 20, and the bench builds and passes under Verilator with a random start state. Faults planted by hand were caught in the header fields, the scrambler advance, the codeword boundary of the outer encoder, the first-block rule, the accumulator overwrite, the bank swap, the row stepping, the parity column order, the inner check wiring, the length repair, the ``tkeep`` mask, the beat retirement, the line buffer order, the frame event, the credit count, the gating by ``i_tx_en`` and the line buffer left out of the path reset. Three planted faults had no effect, and each was shown equivalent: the fine shift ignoring bit 0 (every offset is even), a span test of ``>=`` for ``>`` (no pair ends on a beat boundary) and the header read from the window instead of the coarse stage (it cannot change within a frame).
 
 Not covered here: the multiframe counter wrap (65,536 frames), the path at the top level and in loopback through the receiver, line and branch coverage, a gate-level run, and a placed and routed timing check.

@@ -27,6 +27,7 @@ module tb_tx;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   logic tx_en = 1'b1;
+  logic cut_clear = 1'b0;  // i_tx_en held low by a cut
   logic [STATUS_W-1:0] status = '0;
   logic tvalid = 1'b0;
   logic tready;
@@ -45,7 +46,7 @@ module tb_tx;
   bfec_tx u_dut (
       .i_clk(clk),
       .i_rst_n(rst_n),
-      .i_tx_en(tx_en),
+      .i_tx_en(tx_en && !cut_clear),
       .i_tx_status(status),
       .i_tx_tvalid(tvalid),
       .o_tx_tready(tready),
@@ -97,10 +98,35 @@ module tb_tx;
   int watchdog = 40000;
   int offers_wanted = 0;
 
+  // CUT PLAN
+  // A cut clears i_tx_en for cut_cycles from cut_delay cycles after its trigger, a line word
+  // of the frame on the line or a payload beat of the packet. The line ready of the cycles
+  // ready_low_first to ready_low_last around the fall (0 is the first cycle with i_tx_en low)
+  // is forced low and that of the cycle before the fall forced high if ready_last_high is set.
+  typedef enum {
+    TRIG_WORD,
+    TRIG_BEAT
+  } trig_e;
+
+  bit cut_armed = 1'b0;
+  trig_e cut_trig;
+  int cut_point;
+  int cut_delay;
+  int cut_cycles;
+  int ready_low_first;
+  int ready_low_last;
+  bit ready_last_high;
+  int cut_start = -1;  // first cycle with i_tx_en low
+  int cuts_done = 0;
+  bit await_open = 1'b0;  // no line word since the last cut
+  int opens_checked = 0;
+
   // EXPECTED LINE WORDS
   bit [LANES-1:0] exp_word[$];
   bit exp_last[$];
+  bit exp_open[$];  // word 0 of the first frame of a stream
   int exp_frame[$];
+  bit [LANES-1:0] dropped_word[$];  // words of frames abandoned by the last cut
   int exp_mfc = 0;
   bit exp_start = 1'b1;
   int frames_expected = 0;
@@ -127,6 +153,7 @@ module tb_tx;
       for (int w = 0; w < LINE_INTS; w++) word[32*w+:32] = line_ints[w];
       exp_word.push_back(word);
       exp_last.push_back(t == FRAME_CYCLES - 1);
+      exp_open.push_back(t == 0 && exp_start);
       exp_frame.push_back(frame_serial);
     end
 
@@ -144,6 +171,7 @@ module tb_tx;
   int checks = 0;
   int errors = 0;
   int words_seen = 0;
+  int frame_word = 0;  // line words of the current frame taken so far
   int frames_seen = 0;
   int packets_sent = 0;
   int packets_aborted = 0;
@@ -179,9 +207,11 @@ module tb_tx;
     bit aborted;
     bit [LANES-1:0] want;
     int lane;
+    int word_taken;
+    int beat_taken;
 
     cycle++;
-    live = rst_n === 1'b1 && tx_en === 1'b1;
+    live = rst_n === 1'b1 && tx_en === 1'b1 && cut_clear === 1'b0;
     aborted = 1'b0;
     if (live && !live_prev && out_of_reset && tvalid === 1'b1) offers_after_reset++;
     if (!live && out_of_reset) begin
@@ -212,6 +242,7 @@ module tb_tx;
       if (ev_long === 1'b1) long_seen++;
     end
     last_word_prev = 1'b0;
+    word_taken = -1;
 
     if (line_valid === 1'b1 && line_ready === 1'b1) begin
       if (exp_word.size() == 0) begin
@@ -223,13 +254,30 @@ module tb_tx;
         if (line_bits !== want) begin
           lane = first_diff(line_bits, want);
           fail($sformatf(
-               "frame %0d word %0d differs first at lane %0d",
-               exp_frame[0],
-               words_seen % FRAME_CYCLES,
-               lane
-               ));
+               "frame %0d word %0d differs first at lane %0d", exp_frame[0], frame_word, lane));
         end
+        if (await_open) begin
+          checks++;
+          if (!exp_open[0] || frame_word != 0)
+            fail($sformatf(
+                 "first word after a cut is word %0d of a frame that opens no stream", frame_word));
+          await_open = 1'b0;
+          opens_checked++;
+        end
+        if (dropped_word.size() > 0) begin
+          checks++;
+          foreach (dropped_word[i]) begin
+            if (line_bits === dropped_word[i]) begin
+              fail($sformatf("word %0d of a frame abandoned by a cut left on the line", i));
+              break;
+            end
+          end
+          if (last_word_prev) dropped_word.delete();
+        end
+        void'(exp_open.pop_front());
         void'(exp_frame.pop_front());
+        word_taken = frame_word;
+        frame_word = last_word_prev ? 0 : frame_word + 1;
         if (first_word_cycle < 0) first_word_cycle = cycle;
         if (latency < 0 && first_beat_cycle >= 0) latency = cycle - first_beat_cycle;
         last_word_cycle = cycle;
@@ -242,7 +290,8 @@ module tb_tx;
     end
 
     // payload side
-    took_beat = tvalid === 1'b1 && tready === 1'b1;
+    took_beat  = tvalid === 1'b1 && tready === 1'b1;
+    beat_taken = took_beat ? beat_idx : -1;
     if (took_beat) begin
       if (beat_idx == 0) begin
         expect_frame(cur, int'(status));
@@ -261,10 +310,13 @@ module tb_tx;
     // reset or disable: the frames in progress are gone and the next one opens a stream
     if (!live) begin
       frames_dropped += exp_word.size() / FRAME_CYCLES + ((exp_word.size() % FRAME_CYCLES) != 0);
+      if (exp_word.size() > 0) dropped_word = exp_word;
       exp_word.delete();
       exp_last.delete();
+      exp_open.delete();
       exp_frame.delete();
-      exp_mfc   = 0;
+      frame_word = 0;
+      exp_mfc = 0;
       exp_start = 1'b1;
       if (cur != null && beat_idx > 0) begin
         cur = null;
@@ -296,7 +348,33 @@ module tb_tx;
       tlast  <= 1'($urandom);
     end
 
-    line_ready <= $urandom_range(99) >= stall_pct;
+    // cut trigger, i_tx_en and the line ready around the fall
+    if (cut_armed && cut_start < 0) begin
+      if ((cut_trig == TRIG_WORD && word_taken == cut_point) ||
+          (cut_trig == TRIG_BEAT && beat_taken == cut_point))
+        cut_start = cycle + 1 + cut_delay;
+    end
+    if (cut_start >= 0) begin
+      if (cycle + 1 == cut_start) cut_clear <= 1'b1;
+      if (cycle + 1 == cut_start + cut_cycles) begin
+        cut_clear <= 1'b0;
+        await_open = 1'b1;
+      end
+    end
+
+    if (cut_start >= 0 && ready_low_first <= ready_low_last &&
+        cycle + 1 - cut_start inside {[ready_low_first : ready_low_last]})
+      line_ready <= 1'b0;
+    else if (cut_start >= 0 && ready_last_high && cycle + 2 == cut_start) line_ready <= 1'b1;
+    else line_ready <= $urandom_range(99) >= stall_pct;
+
+    // cut over once i_tx_en is back and the ready window has passed
+    if (cut_start >= 0 && cycle + 1 > cut_start + cut_cycles &&
+        cycle + 1 > cut_start + ready_low_last) begin
+      cut_start = -1;
+      cut_armed = 1'b0;
+      cuts_done++;
+    end
   end
 
   a_line_known :
@@ -337,6 +415,43 @@ module tb_tx;
     tx_en <= 1'b0;
     repeat (cycles) @(posedge clk);
     tx_en <= 1'b1;
+  endtask
+
+  // One cut, with a packet queued so that a beat is offered through it. Returns once a line
+  // word of the new stream has been checked.
+  task automatic cut(trig_e trig, int point, int delay, int cycles, int low_first, int low_last,
+                     bit last_high);
+    int opened;
+    while (plan.size() < 2) add_packets(1);
+    opened = opens_checked;
+    cut_trig = trig;
+    cut_point = point;
+    cut_delay = delay;
+    cut_cycles = cycles;
+    ready_low_first = low_first;
+    ready_low_last = low_last;
+    ready_last_high = last_high;
+    cut_armed = 1'b1;
+    while (cut_armed) @(posedge clk);
+    while (opens_checked == opened) @(posedge clk);
+  endtask
+
+  // Line ready around the fall of i_tx_en, by mode: random, low in the first disabled cycle
+  // after a word taken, low from six cycles before (head held and words in flight), low across
+  // the fall, a word held and then taken in the last enabled cycle, low after the fall.
+  localparam int CUT_MODES = 6;
+
+  task automatic cut_mode(trig_e trig, int point, int mode, int cycles);
+    int delay;
+    delay = $urandom_range(3);
+    case (mode)
+      0: cut(trig, point, delay, cycles, 1, 0, 1'b0);
+      1: cut(trig, point, delay, cycles, 0, 0, 1'b1);
+      2: cut(trig, point, 6 + delay, cycles, -6, 0, 1'b0);
+      3: cut(trig, point, 1 + delay, cycles, -1, 2, 1'b0);
+      4: cut(trig, point, 3 + delay, cycles, -3, -2, 1'b1);
+      default: cut(trig, point, delay, cycles, 0, 3, 1'b0);
+    endcase
   endtask
 
   task automatic wait_next_packet();
@@ -436,6 +551,34 @@ module tb_tx;
         reset_pulse(1);
         wait_drained();
       end
+      "cut": begin
+        // i_tx_en cleared after many line words and payload beats of a frame, each point under
+        // every mode of the line ready
+        int word_points[];
+        int beat_points[];
+        // verilog_format: off
+        word_points = '{0, 1, 2, 5, 6, 7, 8, 9, 15, 64, 98, 99, 100, 127, 128, 200, 238, 246, 247,
+                        248, 250, 254, 255};
+        // verilog_format: on
+        beat_points = '{0, 1, 2, 3, 5, 8, 100, 236, 237, 238};
+        check_lengths = 1'b0;
+        watchdog = 120000;
+        gap_pct = 10;
+        stall_pct = 20;
+        add_packets(2);
+        foreach (word_points[i]) begin
+          for (int mode = 0; mode < CUT_MODES; mode += 2) begin
+            cut_mode(TRIG_WORD, word_points[i], (mode + i) % CUT_MODES, 1 + (i + mode) % 4);
+          end
+        end
+        foreach (beat_points[i]) begin
+          for (int mode = 0; mode < CUT_MODES; mode++) begin
+            cut_mode(TRIG_BEAT, beat_points[i], mode, 1 + (i + mode) % 4);
+          end
+        end
+        offers_wanted = cuts_done;
+        wait_drained();
+      end
       default: $fatal(1, "unknown case %s", case_name);
     endcase
 
@@ -463,6 +606,11 @@ module tb_tx;
       if (latency > MAX_LATENCY) fail($sformatf("first word %0d cycles after first beat", latency));
     end
     if (words_seen == 0) fail("no line word checked");
+    if (cuts_done > 0) begin
+      checks++;
+      if (opens_checked != cuts_done)
+        fail($sformatf("%0d cuts, %0d first words after them checked", cuts_done, opens_checked));
+    end
     checks++;
     if (offers_after_reset != offers_wanted) begin
       fail($sformatf(
@@ -478,6 +626,7 @@ module tb_tx;
         case_name, latency, last_word_cycle - first_word_cycle + 1);
     $display("tx %s: %0d beats offered in the first cycle after a reset", case_name,
              offers_after_reset);
+    if (cuts_done > 0) $display("tx %s: %0d cuts", case_name, cuts_done);
     $display("tx %s: last word of the last frame %0d cycles after its beat 238", case_name,
              tail_latency);
     if (errors == 0) $display("TEST PASSED %s", case_name);

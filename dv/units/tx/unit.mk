@@ -2,7 +2,7 @@
 TX_BUILD := $(BUILD)/tx
 TX_TB_SO := $(TX_BUILD)/libtb_tx.so
 TX_FILES := -f $(MACRO_F) -f rtl/common.f -f rtl/tx/tx.f dv/units/tx/tb_tx.sv
-TX_CASES := full gaps ready random length txen reset
+TX_CASES := full gaps ready random length txen reset cut
 
 $(TX_TB_SO): dv/units/tx/tb_tx.c $(MODEL_SO) $(MODEL_DIR)/bfec_model.h
 	@mkdir -p $(TX_BUILD)
@@ -34,5 +34,8 @@ test-tx-txen: $(TX_TB_SO)
 
 test-tx-reset: $(TX_TB_SO)
 	@$(call tx_run,reset,7,$(call sim_random_state,7,bfec_tx))
+
+test-tx-cut: $(TX_TB_SO)
+	@$(call tx_run,cut,8)
 
 TEST_TARGETS += $(addprefix test-tx-,$(TX_CASES))
