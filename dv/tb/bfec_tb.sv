@@ -1066,9 +1066,9 @@ module bfec_tb;
                                   tx.packet == null))
         @(negedge clk);
     reg_write(REG_CTRL, CTRL_RX_EN, 4'hf, APB_TX_OFF);
+    repeat (16) @(negedge clk);
     $display("[%0d] %s: TX_EN cleared from cycle %0d, %0d frames abandoned", cycle, cfg.name,
              tx.disable_cycle, tx.abandoned);
-    repeat (16) @(negedge clk);
     reg_write(REG_CTRL, CTRL_RX_EN | CTRL_TX_EN, 4'hf, APB_TX_ON);
     tx.release_hold();
     run_to_end();

@@ -1023,8 +1023,13 @@ package bfec_tb_pkg;
     // line is abandoned.
     // Frames not fully out on the line are abandoned, and the source restarts at a packet
     // boundary with the next frame.
+    // The abandon itself waits for the step of that cycle, so the transfers of the cycle
+    // before it are still counted in the frame they belong to.
     function void disable_path(longint cycle);
       disable_cycle = cycle;
+    endfunction
+
+    function void abandon_frames(longint cycle);
       checks++;
       if (!cfg.tx_cut && words != 0)
         fail($sformatf("TX_EN cleared with %0d words of frame %0d sent", words, captured));
@@ -1064,6 +1069,7 @@ package bfec_tb_pkg;
     // One clock edge: the transfers of the closing cycle, then the inputs of the next one.
     function void step(longint cycle, bit rst_low, logic tx_tready, logic line_valid,
                        logic [LANES-1:0] line_bits);
+      if (cycle == disable_cycle) abandon_frames(cycle);
       checks++;
       if ((rst_low || in_reset(cycle)) && (tx_tready !== 1'b0 || line_valid !== 1'b0))
         fail($sformatf(
