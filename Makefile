@@ -48,3 +48,4 @@ mutants:
 
 clean:
 	rm -rf $(BUILD)
+include tools/flow.mk
