@@ -27,7 +27,7 @@ Bradawl-FEC is a 400 Gb/s forward-error-correction decoder and framer for a cohe
 | `rtl/` | RTL, one folder a unit, `.f` file lists (`rtl/bfec.f` is the whole design) |
 | `dv/` | reference model (C over DPI), unit benches, top-level testbench, formal proofs, mutants |
 | `doc/` | interface specification, microarchitecture, design review, verification plan |
-| `syn/` | timing constraints and layout settings |
+| `syn/` | timing constraints (one file for the top and every unit) and layout settings |
 | `include/` | register header for software |
 | `tools/` | the commands of the simulator, synthesis, router and equivalence checker, with versions |
 
@@ -58,7 +58,9 @@ Each figure names the make target that measured it. The accuracy figures come fr
 | 93.7% input valid, tready low one cycle in eight | no frame lost | 108 of 108 frames out | `make test-top-bp-937 TOP_LONG_FRAMES=110` |
 | 100% input valid, tready low one cycle in eight | no frame lost | missed: 7 of 108 frames dropped whole, the first at frame 16 | `make test-top-bp-full TOP_LONG_FRAMES=110` |
 
-The default suite runs these top-level cases over 40 frames. The framer's lock hysteresis and the delta queues' freedom from lost updates are proved without a depth bound by `make formal`. `make mutants` applies 30 one-line RTL faults to copies of the design, each against its own test.
+The default suite runs these top-level cases over 40 frames.
+
+Synthesis, layout and equivalence results are in `doc/implementation.rst`. Every unit synthesizes alone at the slow corner within the 2.083 ns clock by the placement estimate (`make synth-<unit>`). `bfec_regs`, `bfec_bch_dec`, `bfec_outer_dec` and `bfec_rx_out` are routed at both corners with no negative setup or hold slack, no unrouted net and no router DRC violation, and each routed netlist is proved equal to its RTL (`make pnr-<unit>`, `make eq-<unit>`). The framer's lock hysteresis and the delta queues' freedom from lost updates are proved without a depth bound by `make formal`. `make mutants` applies 30 one-line RTL faults to copies of the design, each against its own test.
 
 ## Known issues
 
@@ -68,3 +70,6 @@ The default suite runs these top-level cases over 40 frames. The framer's lock h
 - The framer's slip test reads the parity of three codewords. At pre-FEC BER 5e-2 a burst over the alignment word is taken for a slip about 4% of the time, by estimate, and about 6% of real slips are missed at the first word.
 - Payload that imitates the alignment word at several positions in every frame delayed lock to 4.8 frames in `make test-framer-fake`. Scrambled client data makes this rare.
 - The pre-FEC BER register counts corrections where they happen, about six frames ahead of the output frames that close its window.
+- `make synth` of the whole block has not been run: the units add up to about 5.8 million cells, and the window alone needed 14.5 GiB of the machine's 24 GB. The units are synthesized one at a time instead.
+- `bfec_tx`, `bfec_handoff`, `bfec_framer`, `bfec_ldpc_dec` and `bfec_sc_window` (0.3 to 2.8 million cells each) have not been laid out, and the design cannot be built at a reduced size. Their placement estimates leave 1 to 71 ps of slack, and with an ideal clock the window's commit-to-queue path misses by 645 ps and the inner decoder's minimum tree by 278 ps, so those paths are the timing risk.
+- The synthesized netlist has not run a top-level test, because no full netlist exists. The gate-level reset check from unknown state has run on `bfec_regs` only (`make gls-reset-bfec_regs`).
