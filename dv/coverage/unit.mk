@@ -1,0 +1,47 @@
+# COVERAGE
+# Line and branch coverage of the RTL under Verilator. A sub-make runs the test targets of
+# the unit fragments with RUN and the simulator macros replaced by the coverage runner, so
+# every case keeps its own seed, file lists, DPI libraries and plusargs.
+COV_BUILD := $(BUILD)/cov
+COV_UNITS ?= framer ldpc handoff bch window outer out regs tx
+COV_SKIP := test-regs-header
+COV_CASES ?=
+COV_TARGET := 90
+COV_EXCLUDE := dv/coverage/exclusions.txt
+COV_BUILD_JOBS ?= $(shell nproc)
+
+# The inner decoder (158 MB of C++) and the window build in half the time without
+# optimization, and their runs stay under a minute a case.
+COV_OPT_ldpc := -O0
+COV_OPT_window := -O0
+COV_OPT_top := -O0
+
+cov_cases = $(filter-out $(COV_SKIP),$(filter $(or $(COV_CASES),%),$(filter test-$(1)-%,$(TEST_TARGETS))))
+
+COV_MAKE = $(MAKE) --no-print-directory -k RUN=dv/coverage/run_case.sh \
+  'sim_run=--sim $$(1) $$(2) $$(3)' 'sim_dpi=$$(1)' 'sim_random_state=+verilator+rand+reset+2'
+
+COV_ALL_UNITS := $(sort $(COV_UNITS) top)
+
+.PHONY: coverage coverage-report $(addprefix coverage-,$(COV_ALL_UNITS))
+
+# Units run one after another, so that at most one bench is translated and compiled at a time.
+coverage:
+	@rm -rf $(COV_BUILD)/results $(COV_BUILD)/dat $(COV_BUILD)/times $(COV_BUILD)/obj/*.built \
+	  $(COV_BUILD)/obj/*.failed
+	@mkdir -p $(COV_BUILD)
+	@start=$$(date +%s); \
+	for unit in $(COV_UNITS); do \
+	  $(MAKE) --no-print-directory coverage-$$unit || true; \
+	done; \
+	echo $$(($$(date +%s) - start)) >$(COV_BUILD)/wall_seconds
+	@$(MAKE) --no-print-directory coverage-report
+
+$(addprefix coverage-,$(COV_ALL_UNITS)): coverage-%:
+	@echo "coverage: $* ($(words $(call cov_cases,$*)) cases)"
+	@export COV_BUILD=$(COV_BUILD) COV_BUILD_JOBS=$(COV_BUILD_JOBS) COV_OPT=$(or $(COV_OPT_$*),-O1); \
+	  $(COV_MAKE) $(call cov_cases,$*)
+
+coverage-report:
+	@python3 dv/coverage/report.py --build $(COV_BUILD) --exclude $(COV_EXCLUDE) \
+	  --target $(COV_TARGET) --units $(COV_UNITS)
