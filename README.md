@@ -39,7 +39,7 @@ The test command, which CI runs through `.ci/run`, is
 make lint elab formal mutants test
 ```
 
-`make lint` runs Verilator with `-Wall` and slang on the whole design, and `make elab` reads it for synthesis and refuses latches, loops, undriven and multiply driven nets. `make formal` runs the SymbiYosys proofs and `make mutants` the mutant table. `make test` runs every unit and top-level test and ends with a count of passes and failures. A test listed in `dv/known_failures.txt` still runs and is counted as failed, but does not fail the suite. `make perf` runs the accuracy targets in the C model (about 12 minutes on 8 cores). The tools, their versions and the step each runs are listed in `tools/README.rst`.
+`make lint` runs Verilator with `-Wall` and slang on the whole design, and `make elab` reads it for synthesis and refuses latches, loops, undriven and multiply driven nets. `make formal` runs the SymbiYosys proofs and `make mutants` the mutant table. `make test` runs every unit and top-level test and ends with a count of passes and failures. A test listed in `dv/known_failures.txt` still runs and is counted as failed, but does not fail the suite. `make perf` runs the accuracy targets in the C model (about 12 minutes on 8 cores), and `make coverage` measures line and branch coverage under Verilator. The tools, their versions and the step each runs are listed in `tools/README.rst`.
 
 ## Measured results
 
@@ -72,4 +72,5 @@ Synthesis, layout and equivalence results are in `doc/implementation.rst`. Every
 - The pre-FEC BER register counts corrections where they happen, about six frames ahead of the output frames that close its window.
 - `make synth` of the whole block has not been run: the units add up to about 5.8 million cells, and the window alone needed 14.5 GiB of the machine's 24 GB. The units are synthesized one at a time instead.
 - `bfec_tx`, `bfec_handoff`, `bfec_framer`, `bfec_ldpc_dec` and `bfec_sc_window` (0.3 to 2.8 million cells each) have not been laid out, and the design cannot be built at a reduced size. Their placement estimates leave 1 to 71 ps of slack, and with an ideal clock the window's commit-to-queue path misses by 645 ps and the inner decoder's minimum tree by 278 ps, so those paths are the timing risk.
+- Coverage (`make coverage`, not part of CI) measures 99.8% of lines and 99.6% of branches over eight units, by Verilator's coarse block and arm points. The window is not measured, because its bench stops on its first error under Verilator while it passes in the simulator, and the top-level testbench with its cover points is not run under Verilator. One arm of the output stage (a receive disable meeting a stalled packet) has no case. Details in `doc/coverage.rst`.
 - The synthesized netlist has not run a top-level test, because no full netlist exists. The gate-level reset check from unknown state has run on `bfec_regs` only (`make gls-reset-bfec_regs`).
