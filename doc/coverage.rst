@@ -13,8 +13,8 @@ For each bench the first case builds it once:
 - ``verilator --binary --timing --assert --coverage-line --coverage-user``, with ``--timescale 1ns/1ps`` as for the simulator,
 - ``dv/coverage/coverage.vlt``, which switches coverage off for everything under ``dv/`` and for the macro models, so that only the RTL carries points (covergroups keep theirs),
 - the DPI libraries linked into the binary, since Verilator loads none at run time,
-- C++ at ``-O1``, or ``-O0`` for the inner decoder and the window, which then build in half the time and still run each case in under a minute,
-- ``dv/coverage/large_objects.mk`` added to the C++ build. Verilator writes the copy-back of a large fixed-size DPI output array one element per line, and gcc needs over 15 minutes at ``-O1`` for the 262,144 elements of a staircase block, so C++ files over 8 MB are compiled at ``-O0``.
+- C++ at ``-O1``, or ``-O0`` for the inner decoder and the window. At ``-O1`` the window took 19 minutes, most of it in one gcc process on the copy-back of a 262,144-element DPI array, and the inner decoder 10 minutes. At ``-O0`` they take 3 to 5 minutes, and every passing case still runs in under a minute,
+- the C++ files joined into eight groups whatever the number of jobs. Verilator otherwise makes one group per job, and with two jobs the 158 MB of C++ of the inner decoder would be compiled as two files of about 80 MB. A group of that size took over 17 GB in one gcc process.
 
 Each case then runs with ``+verilator+seed+<seed>``, the seed of its make target. A case that the fragment starts from a random initial state gets ``+verilator+rand+reset+2``, which randomizes every variable of the build, not only the flops below the design. Note that the ``$urandom`` streams of the two simulators differ for the same seed, so a case under Verilator is another random sample of the same test. The framer bench draws its stimulus in C from ``+SEED`` and is the same in both.
 
@@ -30,7 +30,7 @@ Figures
 
 Points are summed over every instance and every bench, so a module instantiated ten times, or built by two benches, has one count per construct. Only files under ``rtl/`` count, except the macro models. Continuous assignments carry no points, so the figures describe the procedural code. Toggle and expression coverage are not collected.
 
-A unit's row holds the files of ``rtl/<unit>/``. A missed target is printed as ``NOT MET`` and does not fail the make target. ``make coverage`` fails when a bench does not build, a case fails, a unit runs no case, an exclusion matches nothing, or a coverage file cannot be read. A unit with a failing case is shown as ``NOT MEASURED``.
+A unit's row holds the files of ``rtl/<unit>/``. A missed target is printed as ``NOT MET`` and does not fail the make target. ``make coverage`` fails when a bench does not build, a case fails, a unit runs no case, an exclusion matches no line, or a coverage file cannot be read. A unit with a failing case is shown as ``NOT MEASURED``.
 
 Outputs
 ~~~~~~~
@@ -58,7 +58,7 @@ Variables of the make target: ``COV_UNITS`` (the benches, all unit benches by de
 Results
 -------
 
-The figures below come from ``make coverage`` on an 8-core machine, with the benches of ``dv/units`` as they stand.
+The figures below come from ``make coverage`` with the benches of ``dv/units`` as they stand. Runs on 8 cores and on 2 cores gave the same figures.
 
 .. list-table::
    :header-rows: 1
@@ -112,14 +112,16 @@ The figures below come from ``make coverage`` on an 8-core machine, with the ben
      - 731 of 734 (99.6%)
      - not measured while the window bench fails
 
-The window row holds only ``bfec_sc_win_dq``, which its own property bench covers. The other nine window modules have no data, because the cases of ``tb_window`` stop on their first error under Verilator (see below). ``bfec_top`` has no points of its own, and the top-level testbench is not in the default run.
+The window row holds only ``bfec_sc_win_dq``, which its property bench covers. The other window modules have no data, because the cases of ``tb_window`` stop on their first error under Verilator (see "Benches under Verilator"). With that fault mended in a copy of the bench outside the repository, 12 of its 13 cases passed and the window reached 763 of 775 lines (98.5%) and 256 of 265 branches (96.6%). The lines and arms left were the stale-code replay of ``bfec_sc_win_sched`` and the stale marking of ``bfec_sc_win_commit``, which only the failing ``storm`` case drives.
 
-The figures are high because Verilator's points are coarse. Every passing unit bench reaches every block and arm of its unit, except the one arm listed below, but a line reached by one value is counted as covered whatever its other values.
+``bfec_top`` has no points of its own, and the top-level testbench does not build under Verilator (see below).
+
+The figures are high because Verilator's points are coarse. Every passing unit bench reaches every block and arm of its unit, except the one arm listed under "Not covered", but a line reached with one value counts as covered whatever its other values.
 
 Exclusions
 ----------
 
-Exclusions are kept in ``dv/coverage/exclusions.txt``. An entry names the files (a glob), the source lines (a regular expression for the first line, and optionally `` .. `` and one for the last), the kinds of point it takes out (``line``, ``if``, ``elsif``, ``else``, ``case``, ``cond``, all by default) and its reason. Lines are found by their text, so an entry follows its code when lines move, and an entry that matches no line or takes out no point fails the report. Nothing is excluded because it was missed. Each entry below is unreachable in a run or is not design logic.
+Exclusions are kept in ``dv/coverage/exclusions.txt``. An entry names the files (a glob), the source lines (a regular expression for the first line, and optionally `` .. `` and one for the last), the kinds of point it takes out (``line``, ``if``, ``elsif``, ``else``, ``case``, ``cond``, all by default) and its reason. Indented lines continue a field. Lines are found by their text, so an entry follows its code when lines move. An entry whose expression matches no line of the RTL fails the report, and one that takes out no point of a measured file is marked ``CHECK`` in the summary. Nothing is excluded because it was missed. Each entry below is unreachable in a run or is not design logic.
 
 .. list-table::
    :header-rows: 1
@@ -130,12 +132,12 @@ Exclusions are kept in ``dv/coverage/exclusions.txt``. An entry names the files 
    * - every ``ifndef SYNTHESIS`` section of ``rtl/``
      - 26 lines, 17 arms
      - Assertion-only code. The checkers and their helper logic are not built for synthesis, and a failing assertion already fails its case.
-   * - table builders of ``bfec_bch_pkg``, ``bfec_outer_pkg``, ``bfec_rx_out_pkg`` and ``check_mask`` of ``bfec_framer_slip``
-     - 123 lines, 5 arms
-     - These functions are called only in localparam initializers. Verilator evaluates them while it elaborates, so their lines never run. Every decoded or packed word depends on the tables, and the benches check those words against the model.
+   * - table builders of ``bfec_bch_pkg``, ``bfec_outer_pkg``, ``bfec_rx_out_pkg``, ``bfec_sc_win_pkg`` and ``check_mask`` of ``bfec_framer_slip``
+     - 123 lines, 5 arms (135 lines with the window)
+     - These functions are called only in localparam initializers. Verilator evaluates them while it elaborates, so their lines never run. Every decoded, packed or updated word depends on the tables, and the benches check those words against the model.
    * - the ``?:`` clamps of ``bfec_ldpc_cnu`` (``|P - R_old|`` to ``POST_MAX``, ``P`` to +-127)
      - 6 arms
-     - With 5-bit channel LLRs the posterior stays within +-40 (inner decoder notes, "Value ranges"), so no clamp can act on a codeword. Their only hits come from the random initial state of ``ldpc-random``, whose pipeline holds arbitrary values before the first valid word, and we do not count those as coverage.
+     - With 5-bit channel LLRs the posterior stays within +-40 ("Inner LDPC decoder", section "Value ranges"), so no clamp can act on a codeword. Their only hits come from the random initial state of ``ldpc-random``, whose pipeline holds arbitrary values before the first valid word, and we do not count those as coverage.
    * - the last ``else`` of the frame-end padding in ``bfec_rx_out_gather``
      - 1 arm
      - A frame is 239 beats, so it starts at bit 0 or 1,024 of a two-beat word and ends with 384 or 1,408 bits in the accumulator, never zero.
@@ -146,13 +148,15 @@ Exclusions are kept in ``dv/coverage/exclusions.txt``. An entry names the files 
 Not covered
 -----------
 
-- ``bfec_rx_out_axi``, the arm that sets ``abort_r`` when ``i_rx_en`` falls inside a packet while the output is stalled (``tvalid`` held with ``tready`` low). The ``rxen`` case drops the enable inside a packet with ``tready`` high and between packets with ``tready`` low, never both at once. A case that does is needed, because this arm alone handles a disable that meets a stalled packet.
-- The window (nine modules), until its bench runs under Verilator.
-- The cover points of the test plan. They are covergroups of the top-level testbench, which is not part of the default run (see below), so none was measured. Under ``--coverage-user`` Verilator counts each bin and each bin of a plain cross, but ``get_coverage()`` returns 0 and ``binsof`` is ignored, so the report lists bins hit and not hit from the coverage file rather than a percentage.
+- ``bfec_rx_out_axi``, the arm that sets ``abort_r`` when ``i_rx_en`` falls inside a packet while the output is stalled (``tvalid`` held with ``tready`` low). The ``rxen`` case drops the enable inside a packet with ``tready`` high, and between packets with ``tready`` low, never both at once. A case that does is needed, because this arm alone handles a disable that meets a stalled packet.
+- The window, until its bench runs under Verilator.
+- The cover points of the test plan. They are covergroups of the top-level testbench, which does not build under Verilator, so none was measured. Under ``--coverage-user`` Verilator counts each bin and each bin of a plain cross, but ``get_coverage()`` returns 0 and ``binsof`` is ignored, so the report lists the bins hit and not hit from the coverage file rather than a percentage.
 - The ``g_flops`` branch of ``bfec_ram_sp``, which no memory of the design selects, so Verilator builds no code for it.
 
 Benches under Verilator
 -----------------------
+
+The table gives the run on 2 cores (``taskset -c 0,1``, ``COV_BUILD_JOBS=2``). Peak memory is that of the largest process of the build.
 
 .. list-table::
    :header-rows: 1
@@ -163,51 +167,53 @@ Benches under Verilator
      - Cases
      - Run time of all cases
    * - ``tb_framer``
-     - 25 s
+     - 36 s
      - 0.4 GB
      - 9 pass
-     - 143 s
+     - 140 s
    * - ``tb_ldpc`` (158 MB of C++), ``tb_ldpc_pkg``
-     - 178 s, 11 s
+     - 276 s, 19 s
      - 1.7 GB
      - 5 pass
-     - 164 s
+     - 117 s
    * - ``tb_handoff``
-     - 61 s
+     - 57 s
      - 0.5 GB
      - 5 pass
-     - 3 s
+     - 4 s
    * - ``bfec_bch_tb``
-     - 20 s
+     - 36 s
      - 0.3 GB
      - 4 pass
      - 1 s
    * - ``tb_window``, ``tb_dq_props``
-     - 192 s, 10 s
+     - 205 s, 16 s
      - 3.9 GB
      - 13 fail, 1 pass
-     - 267 s
+     - 259 s
    * - ``bfec_outer_tb``
-     - 32 s
+     - 52 s
      - 0.3 GB
      - 4 pass
      - 3 s
    * - ``tb_rx_out``
-     - 58 s
+     - 79 s
      - 0.7 GB
      - 11 pass
-     - 13 s
+     - 12 s
    * - ``tb_regs``
-     - 28 s
+     - 37 s
      - 0.3 GB
      - 7 pass
-     - 1 s
+     - 2 s
    * - ``tb_tx``
-     - 30 s
+     - 46 s
      - 0.4 GB
      - 8 pass
-     - 8 s
+     - 9 s
 
-The whole run took 20 minutes 52 seconds of wall time on 8 cores, of which 11 minutes were builds, while other jobs shared the machine for its first half. Most of the build time is gcc. On 2 cores the builds take about three times as long, which puts the run past a 30-minute budget.
+The whole target took 23 minutes 28 seconds on 2 cores (14 minutes of builds and 9 of runs) and 20 minutes 52 seconds on 8 cores, where other jobs loaded the machine for the first half of the run. The window cases take 259 seconds in all as they fail now and took 234 seconds when they passed in the mended copy, so a working window bench keeps the run near 24 minutes on 2 cores.
 
-The window bench fails under Verilator 5.052 because of the order in which Verilator applies nonblocking assignments. When one process assigns a signal by NBA from two call sites in the same time step, here ``idle_inputs`` right after the clock edge in ``step`` and the row-pair driver of ``drive_block`` after it, Verilator does not always apply them in the order they ran, and the clearing assignment wins. Every input pulse after the first is therefore lost, the window receives one row pair per block, and the first drained block differs from the expected one. A bench of a few lines shows the same (a valid pulse driven this way on four edges is seen on one edge by Verilator and on four by Icarus). The bench needs a single NBA per input per edge, for example next-cycle values set with blocking assignments and copied by ``step`` with one NBA each before it waits for the edge, then cleared with blocking assignments.
+The window bench fails under Verilator 5.052 because of the order in which Verilator applies nonblocking assignments. When one process assigns a signal by NBA from two call sites in the same time step, here ``idle_inputs`` right after the clock edge in ``step`` and the row-pair driver of ``drive_block`` after it, Verilator does not always apply them in the order they ran, and the clearing assignment wins. Every input pulse after the first is therefore lost, the window receives one row pair per block, and the first drained block differs from the expected one. A bench of a few lines shows the same (a valid pulse driven this way on four edges is seen on one edge by Verilator and on four by Icarus). In the mended copy ``idle_inputs`` uses blocking assignments and ``step`` waits ``#0.1`` after the edge before calling it, so each input has one NBA per edge. Its ``storm`` case still fails there, with 102 unreplayed and 420 stale codes against 97 expected (the simulator counts 97 and 410), the same for every seed. That case forces ``u_dut.query_bit`` from a negedge block, and we have not found why Verilator counts five more.
+
+The top-level testbench does not build under Verilator in 23 GB of memory. Its package imports ``bfec_tx_frame``, ``bfec_chan_awgn`` and ``bfec_rx_pop_frame`` with output arrays of 244,096 to 294,912 elements, whose copy-back Verilator writes one element per line (63 MB of C++ in three files), and its scoreboard class adds 4 MB more. At ``-O0`` with two jobs the build left less than 1.5 GB of 23 GB free while it compiled the group that holds the scoreboard, and we stopped it. With one group per job, a group of 79 MB had taken over 17 GB in one gcc process. The testbench needs to keep frames on the C side and pass one input word or one output beat over DPI at a time, as ``dv/units/tx/tb_tx.c`` does, before the test plan's cover points can be measured.

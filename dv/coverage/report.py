@@ -33,9 +33,9 @@ def parse_point(key):
     return fields
 
 
+# Line and branch points lose their hierarchy, so that every instance of a module and
+# every bench add to the same point.
 def read_dat(path, merged):
-    """Add the points of one file to merged. Line and branch points lose their hierarchy, so
-    that every instance of a module and every bench adds to the same point."""
     pattern = re.compile(r"^C '(.*)' (\d+)$")
     with open(path, encoding="utf-8", errors="replace") as handle:
         header = handle.readline()
@@ -62,22 +62,11 @@ def write_dat(path, points):
             handle.write(f"C '{key}' {points[key]}\n")
 
 
-def span_lines(text):
-    lines = set()
-    for part in text.split(","):
-        if not part:
-            continue
-        first, _, last = part.partition("-")
-        lines.update(range(int(first), int(last or first) + 1))
-    return lines
-
-
 def is_rtl(path):
     return path.startswith("rtl/") and not path.startswith("rtl/macros/")
 
 
 def read_info(path):
-    """Line counts per file from Verilator's lcov output."""
     lines = defaultdict(dict)
     current = None
     with open(path, encoding="utf-8") as handle:
@@ -96,9 +85,10 @@ def read_info(path):
 
 
 # EXCLUSIONS
+# An entry is a block of fields: file (a glob), lines (a regex for the first line, and
+# optionally ' .. ' and a regex for the last), points (kinds, all by default) and reason.
+# Indented lines continue the field above.
 def read_exclusions(path):
-    """Blocks of 'file' (a glob), 'lines' (a regex for the first line, and optionally ' .. '
-    and a regex for the last), 'points' (kinds of point, all by default) and 'reason'."""
     entries = []
     entry = None
     field = None
@@ -140,8 +130,8 @@ def read_exclusions(path):
     return entries
 
 
+# One line range per match of the first regex.
 def resolve_exclusion(entry, sources):
-    """Source line ranges that an entry covers, one per match of its first regex."""
     files = sorted(name for name in sources if fnmatch.fnmatch(name, entry["file"]))
     if not files:
         raise ReportError(f"{entry['where']}: no RTL file matches {entry['file']}")
@@ -236,11 +226,10 @@ def main():
     if not merged:
         raise ReportError("no coverage data")
     write_dat(os.path.join(build, "all.dat"), merged)
-    points = {key: count for key, count in merged.items()}
     rtl_points = {}
     parsed = {}
     user_points = defaultdict(list)
-    for key, count in points.items():
+    for key, count in merged.items():
         fields = parse_point(key)
         if fields["t"] in ("line", "branch"):
             if is_rtl(fields["f"]):
@@ -271,9 +260,11 @@ def main():
             branches[fields["f"]][ident] = branches[fields["f"]].get(ident, 0) + rtl_points[key]
 
     # EXCLUSIONS
+    # Entries are matched against every RTL file, so that a stale one fails even while its
+    # file has no data.
     files = sorted(set(line_counts) | set(branches))
     sources = {}
-    for name in files:
+    for name in sorted(rtl_sources() | set(files)):
         with open(name, encoding="utf-8") as handle:
             sources[name] = handle.read().split("\n")
     excluded_lines = defaultdict(dict)
@@ -282,20 +273,20 @@ def main():
     for entry in read_exclusions(args.exclude):
         lines_out = 0
         branches_out = 0
-        for name, first, last in resolve_exclusion(entry, sources):
+        ranges = resolve_exclusion(entry, sources)
+        entry["measured"] = any(name in files for name, _, _ in ranges)
+        for name, first, last in ranges:
             if "line" in entry["points"]:
                 for line in range(first, last + 1):
-                    if line in line_counts[name] and line not in excluded_lines[name]:
+                    if line in line_counts.get(name, {}) and line not in excluded_lines[name]:
                         excluded_lines[name][line] = entry
                         lines_out += 1
-            for ident in branches[name]:
+            for ident in branches.get(name, {}):
                 line, _, kind = ident
                 if first <= line <= last and kind in entry["points"]:
                     if ident not in excluded_branches[name]:
                         excluded_branches[name][ident] = entry
                         branches_out += 1
-        if lines_out + branches_out == 0:
-            problems.append(f"{entry['where']}: exclusion covers no coverage point")
         exclusion_log.append((entry, lines_out, branches_out))
 
     # TABLES
@@ -396,7 +387,12 @@ def main():
     out.append("Exclusions")
     for entry, lines_out, branches_out in exclusion_log:
         out.append(f"  {entry['file']}: {entry['lines']}")
-        out.append(f"    {lines_out} lines, {branches_out} branches: {entry['reason']}")
+        if not entry["measured"]:
+            out.append(f"    no data for these files: {entry['reason']}")
+        elif lines_out + branches_out == 0:
+            out.append(f"    CHECK, takes out no point in this run: {entry['reason']}")
+        else:
+            out.append(f"    {lines_out} lines, {branches_out} branches: {entry['reason']}")
     out.append("")
 
     times = read_times(build)

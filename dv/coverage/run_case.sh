@@ -58,9 +58,9 @@ done
 # BUILD
 # The first case of a bench builds it and later cases reuse the binary. The fragment
 # clears the marks before each run, and the lock serializes cases started in parallel.
-# Verilator joins its C++ files into as many groups as there are jobs unless told
-# otherwise, and with two jobs the 158 MB of the inner decoder would become two files of
-# about 80 MB each, which gcc cannot compile in the memory of a CI runner. The count is fixed.
+# Verilator joins its C++ files into one group per job unless told otherwise. With two
+# jobs the inner decoder would make two groups of about 80 MB, and gcc took over 17 GB for
+# one group of that size, so the count is fixed at eight.
 obj=$cov/obj/$top
 build_log=$cov/logs/build-$top.log
 link=()

@@ -10,8 +10,9 @@ COV_TARGET := 90
 COV_EXCLUDE := dv/coverage/exclusions.txt
 COV_BUILD_JOBS ?= $(shell nproc)
 
-# The inner decoder (158 MB of C++) and the window build in half the time without
-# optimization, and their runs stay under a minute a case.
+# At -O1 gcc spends 10 minutes on the inner decoder (158 MB of C++) and 19 on the window,
+# whose DPI copy-back of a whole block is one statement per bit. Unoptimized, they build in
+# 3 to 5 minutes and every case still runs in under a minute.
 COV_OPT_ldpc := -O0
 COV_OPT_window := -O0
 COV_OPT_top := -O0
