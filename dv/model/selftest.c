@@ -6,21 +6,8 @@
 #include "bfec_internal.h"
 #include "bfec_model.h"
 
-static long checks;
-static long failures;
-
-#define CHECK(cond, ...)                                  \
-    do {                                                  \
-        checks++;                                         \
-        if (!(cond)) {                                    \
-            failures++;                                   \
-            if (failures < 20) {                          \
-                printf("FAIL %s:%d: ", __FILE__, __LINE__); \
-                printf(__VA_ARGS__);                      \
-                printf("\n");                             \
-            }                                             \
-        }                                                 \
-    } while (0)
+#define CHECK_PRINT_LIMIT 20
+#include "bfec_check.h"
 
 static bfec_rng_t rng;
 

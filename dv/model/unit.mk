@@ -13,13 +13,13 @@ $(MODEL_SO): $(MODEL_SRC) $(MODEL_HDR)
 	@mkdir -p $(MODEL_BUILD)
 	gcc $(MODEL_CFLAGS) -shared -o $@ $(MODEL_SRC) -lm
 
-$(MODEL_BUILD)/bfec_selftest: $(MODEL_DIR)/selftest.c $(MODEL_SO)
+$(MODEL_BUILD)/bfec_selftest: $(MODEL_DIR)/selftest.c $(MODEL_DIR)/bfec_check.h $(MODEL_SO)
 	gcc $(MODEL_CFLAGS) -o $@ $< $(MODEL_LINK)
 
-$(MODEL_BUILD)/bfec_rxtest: $(MODEL_DIR)/rxtest.c $(MODEL_SO)
+$(MODEL_BUILD)/bfec_rxtest: $(MODEL_DIR)/rxtest.c $(MODEL_DIR)/bfec_check.h $(MODEL_SO)
 	gcc $(MODEL_CFLAGS) -o $@ $< $(MODEL_LINK)
 
-$(MODEL_BUILD)/bfec_wintest: $(MODEL_DIR)/wintest.c $(MODEL_SO)
+$(MODEL_BUILD)/bfec_wintest: $(MODEL_DIR)/wintest.c $(MODEL_DIR)/bfec_check.h $(MODEL_SO)
 	gcc $(MODEL_CFLAGS) -o $@ $< $(MODEL_LINK)
 
 $(MODEL_BUILD)/bfec_perf: $(MODEL_DIR)/perf.c $(MODEL_SO)

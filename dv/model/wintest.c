@@ -5,21 +5,7 @@
 #include "bfec_internal.h"
 #include "bfec_model.h"
 
-static long checks;
-static long failures;
-
-#define CHECK(cond, ...)                                    \
-    do {                                                    \
-        checks++;                                           \
-        if (!(cond)) {                                      \
-            failures++;                                     \
-            if (failures < 30) {                            \
-                printf("FAIL %s:%d: ", __FILE__, __LINE__); \
-                printf(__VA_ARGS__);                        \
-                printf("\n");                               \
-            }                                               \
-        }                                                   \
-    } while (0)
+#include "bfec_check.h"
 
 #define BLOCKS 14
 
