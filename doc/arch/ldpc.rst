@@ -1,7 +1,7 @@
 Inner LDPC decoder
 ------------------
 
-``bfec_ldpc_dec`` decodes four (288,256) inner codewords every cycle. Its three iterations of layered normalized min-sum are unrolled into six layer stages (layer 0, layer 1, three times), each of three clock stages, with one check-node unit per check and codeword. A word enters and leaves every cycle, nothing stalls, and the latency is fixed: a word presented with ``i_valid`` in cycle ``t`` leaves with ``o_valid`` in cycle ``t + 19``.
+``bfec_ldpc_dec`` decodes four (288,256) inner codewords every cycle. Its three iterations of layered normalized min-sum are unrolled into six layer stages (layer 0, layer 1, three times), each of four clock stages, with one check-node unit per check and codeword. A word enters and leaves every cycle, nothing stalls, and the latency is fixed: a word presented with ``i_valid`` in cycle ``t`` leaves with ``o_valid`` in cycle ``t + 25``.
 
 The arithmetic is bit-exact with the interface specification, section "Inner decoder", and the code and line order are those of section "Inner code and line order".
 
@@ -16,11 +16,13 @@ Files
    * - ``bfec_ldpc_dec_pkg.sv``
      - pipeline shape, the sign-magnitude and message types, code-order index functions
    * - ``bfec_ldpc_dec.sv``
-     - control pipeline, input register, lane reordering, the 24 layer stages, message and sign delays
+     - control pipeline, tag delay, input register, lane reordering, one ``bfec_ldpc_codeword`` per codeword
+   * - ``bfec_ldpc_codeword.sv``
+     - one codeword: the six layer stages, their message delays, the channel hard decisions and the unsatisfied count
    * - ``bfec_ldpc_layer.sv``
      - one layer stage of one codeword: 16 check-node units and the other layer's parity bits
    * - ``bfec_ldpc_cnu.sv``
-     - one check of one layer, three clock stages
+     - one check of one layer, four clock stages
    * - ``bfec_ldpc_syndrome.sv``
      - checks left unsatisfied by the channel hard decisions, three clock stages
    * - ``bfec_ldpc_delay.sv``
@@ -46,7 +48,7 @@ Ports
      - end of stream, passed through whether or not ``i_valid`` is set
    * - ``i_llr``
      - in
-     - 1152 x ``llr_t``
+     - ``288 * CODEWORDS`` x ``llr_t``
      - lanes ``288w`` to ``288w + 287`` are codeword ``w`` in line order
    * - ``o_valid``, ``o_tag``, ``o_eos``
      - out
@@ -54,8 +56,10 @@ Ports
      - ``i_valid``, ``i_tag`` and ``i_eos`` after the latency
    * - ``o_cw``
      - out
-     - 4 x ``ldpc_cw_t``
+     - ``CODEWORDS`` x ``ldpc_cw_t``
      - codeword ``w``: posteriors and channel hard decisions of information bits 0..255, unsatisfied count
+
+The parameter ``CODEWORDS`` (default ``CW_PER_CYCLE``, 4) sets the number of codewords decoded per cycle. The product and every test use the default. Smaller values exist only to lay the decoder out at a reduced size (see Sub-module builds).
 
 Code order
 ~~~~~~~~~~
@@ -65,7 +69,7 @@ Inside the decoder the posteriors of a codeword are kept in code order: informat
 Pipeline
 ~~~~~~~~
 
-Register stage 0 holds the input word. Layer stage ``k`` (0..5) works on layer ``k mod 2`` of iteration ``k div 2`` and occupies register stages ``3k + 1`` to ``3k + 3``. Stage 18, the update register of layer stage 5, drives ``o_cw``.
+Register stage 0 holds the input word. Layer stage ``k`` (0..5) works on layer ``k mod 2`` of iteration ``k div 2`` and occupies register stages ``4k + 1`` to ``4k + 4``. Stage 24, the update register of layer stage 5, drives ``o_cw``.
 
 .. list-table::
    :header-rows: 1
@@ -74,29 +78,75 @@ Register stage 0 holds the input word. Layer stage ``k`` (0..5) works on layer `
      - Contents
    * - 0
      - LLRs and tag
-   * - ``3k + 1``
+   * - ``4k + 1``
      - Q of the 17 slots of every check, sign-magnitude
-   * - ``3k + 2``
-     - Q again, with ``min1``, ``min2``, ``idx`` and the check parity ``S``
-   * - ``3k + 3``
+   * - ``4k + 2``
+     - Q again, the three nodes left after three tree levels, and the check parity ``S``
+   * - ``4k + 3``
+     - Q again, normalized ``min1`` and ``min2``, ``idx`` and ``S``
+   * - ``4k + 4``
      - new posteriors, and the new message of every check
    * - 1 to 3
      - channel check parities, group counts of 8 checks, unsatisfied count
-   * - 1 to 18
-     - channel hard decisions of the 256 information bits, and later the unsatisfied count
+   * - 1 to 24
+     - channel hard decisions of the 256 information bits, and from stage 4 the unsatisfied count
 
-The parity bits of the other layer do not pass through the check-node units. Each layer stage carries them through a three-stage delay so that they stay aligned with the rest of the codeword.
+A layer stage takes 4 cycles, an iteration 8, and the decoder 25 (the input register and six layer stages). The fourth stage adds 6 cycles to the decoder, and so to the receive path's latency from a frame's last input to its last output, which was 1,638 cycles at full rate in ``make test-top-full-rate`` with three-stage layers.
 
-Every datapath register of stage ``t`` loads only when stage ``t - 1`` holds a valid word. A gap in ``i_valid`` therefore moves down the pipe as a bubble and leaves the data registers as they were, which saves their clock power at the 87% input duty of a 400 Gb/s payload. The message and sign delay lines load on the same enables, so they stay aligned with their codeword across any gap pattern.
+Every datapath register of stage ``t`` loads only when stage ``t - 1`` holds a valid word. A gap in ``i_valid`` therefore moves down the pipe as a bubble and leaves the data registers as they were, which saves their clock power at the 87% input duty of a 400 Gb/s payload. The delay lines below load on the same enables, so they stay aligned with their codeword across any gap pattern.
+
+Delay lines
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Delay
+     - Carries
+     - Stages
+     - Depth
+   * - ``valid``, ``eos``
+     - input valid and end of stream, shifted every cycle, with reset
+     - 0 to 24
+     - 25
+   * - tag
+     - ``word_tag_t`` of the word
+     - 0 to 24
+     - 25
+   * - channel hard decisions
+     - sign of the LLR of the 256 information bits
+     - 1 to 24
+     - 24
+   * - unsatisfied count
+     - output of ``bfec_ldpc_syndrome``
+     - 4 to 24
+     - 21
+   * - message of layer stage ``k`` (``k`` = 0..3)
+     - 16 messages of 32 bits, to layer stage ``k + 2``
+     - ``4k + 5`` to ``4k + 8``
+     - 4
+   * - other layer's parity, in each layer stage
+     - posteriors of the 16 parity bits that the stage does not update
+     - ``4k + 1`` to ``4k + 4``
+     - 4
+
+The message of layer stage ``k`` is written in stage ``4k + 4``. After four more stages it sits in stage ``4k + 8``, beside the posteriors that enter layer stage ``k + 2``, so the Q stage of the same layer one iteration later reads it in the same cycle as its codeword. Layer stages 4 and 5 write messages that feed nothing, and synthesis removes them.
 
 Check-node unit
 ~~~~~~~~~~~~~~~
 
 The first stage forms ``Q = sat(P - R_old)`` for the 17 slots, where ``R_old`` has magnitude ``mag2`` in slot ``idx`` and ``mag1`` elsewhere and the stored sign. Both ``P - R_old`` and ``R_old - P`` are formed, and the sign of the first picks the magnitude, so the stage has one carry chain. Q is registered in sign-magnitude form (1 + 7 bits). It is never negative zero, because its sign is taken from ``P - R_old < 0``.
 
-The second stage takes ``m = min(|Q|, 31)``, which in sign-magnitude is two gates (bits 6 and 5 of ``|Q|`` force 31). A pairwise tree of five levels finds ``min1``, ``min2`` and ``idx``. Each node keeps ``(min1, min2, idx)``, lower slots sit on the left, and a tie goes to the left, so ``idx`` is the lowest slot holding ``min1``. The parity slot has no partner at the first level and moves up until the last merge. The check parity ``S`` is the XOR of the 17 signs. This is the critical stage.
+The minimum tree is split over the second and third stages. The tree takes ``m = min(|Q|, 31)``, which in sign-magnitude is two gates (bits 6 and 5 of ``|Q|`` force 31). A pairwise tree of five levels finds ``min1``, ``min2`` and ``idx``. Each node keeps ``(min1, min2, idx)``, lower slots sit on the left, and a tie goes to the left, so ``idx`` is the lowest slot holding ``min1``. The parity slot has no partner at the first level and moves up until the last merge.
 
-The third stage normalizes both minima once (``n - (n >> 2)``), picks the magnitude for each slot, and forms ``Q + R_new`` for both signs of Q in parallel. With ``r`` the message as seen from a positive Q, the result is ``sat(|Q| + r)`` for a positive Q and ``sat(-|Q| - r)`` for a negative one. The same stage registers the message for the next iteration.
+- The second stage runs the first three levels (17, 9, 5 to 3 nodes) and registers the three nodes, which cover slots 0 to 7, 8 to 15 and 16. It also registers the check parity ``S``, the XOR of the 17 signs.
+- The third stage runs the last two levels (3, 2 to 1 node), normalizes both minima once (``n - (n >> 2)``) and registers ``mag1``, ``mag2`` and ``idx`` with ``S``.
+
+A split after three levels leaves the fewest registered nodes. The tree registers in stage 2 hold 45 bits, of which synthesis removes the constant ones (``min2`` and ``idx`` of the parity slot and the upper ``idx`` bits of the two others).
+
+The fourth stage picks the magnitude for each slot and forms ``Q + R_new`` for both signs of Q in parallel. With ``r`` the message as seen from a positive Q, the result is ``sat(|Q| + r)`` for a positive Q and ``sat(-|Q| - r)`` for a negative one. The same stage registers the message for the next iteration.
+
+Q is carried through stages 2 and 3 unchanged, because the fourth stage needs its sign and magnitude. The split adds 182 flops to each check-node unit as written, 136 of them for the extra copy of Q, or about 70,000 in the decoder.
 
 Message storage
 ~~~~~~~~~~~~~~~
@@ -122,7 +172,7 @@ A check message is kept compressed in 32 bits.
      - 17
      - sign of the message to each slot, ``S`` XOR the sign of ``Q``
 
-The message of layer stage ``k`` is written in stage ``3k + 3`` and delayed three cycles, so it is presented to the first stage of layer stage ``k + 2``, the same layer one iteration later, in the same cycle as its codeword. The magnitudes are stored normalized, so the Q stage needs no normalization. Layer stages 0 and 1 read an all-zero message, which decodes to ``R_old = 0``. One check-node module then serves every stage, and synthesis removes the logic that the constant makes dead. The messages of the last iteration feed nothing and are removed as well. Full 17-slot messages of 6 bits would need 102 bits per check instead of 32.
+The magnitudes are stored normalized, so the Q stage needs no normalization. Layer stages 0 and 1 read an all-zero message, which decodes to ``R_old = 0``. One check-node module then serves every stage, and synthesis removes the logic that the constant makes dead. Full 17-slot messages of 6 bits would need 102 bits per check instead of 32.
 
 Value ranges
 ~~~~~~~~~~~~
@@ -140,7 +190,7 @@ The tie rule cannot be seen at the outputs either. When two slots tie for ``min1
 Channel outputs
 ~~~~~~~~~~~~~~~
 
-The channel hard decision of a bit is the sign bit of its LLR. ``bfec_ldpc_syndrome`` forms the 32 check parities from the 288 hard decisions in stage 1, counts them in four groups of 8 in stage 2 and adds the groups in stage 3. The count and the 256 information hard decisions are then delayed to stage 18 beside the posteriors.
+The channel hard decision of a bit is the sign bit of its LLR. ``bfec_ldpc_syndrome`` forms the 32 check parities from the 288 hard decisions in stage 1, counts them in four groups of 8 in stage 2 and adds the groups in stage 3. The count and the 256 information hard decisions are then delayed to stage 24 beside the posteriors.
 
 Control and reset
 ~~~~~~~~~~~~~~~~~
@@ -157,18 +207,46 @@ Size and timing
      - Flops
    * - input register
      - 5,760
-   * - layer stages, 24 x (16 check-node units of 456 flops, and 384 parity delay)
-     - 184,320
-   * - message delays, 16 x 1,536
+   * - layer stages, 24 x (16 check-node units of 638 flops, and 512 parity delay)
+     - 257,280
+   * - message delays, 16 x 2,048
+     - 32,768
+   * - channel hard decisions, 4 x 24 x 256
      - 24,576
-   * - channel hard decisions, 4 x 18 x 256
-     - 18,432
    * - unsatisfied counts and control
-     - 804
+     - 1,020
    * - written in the RTL
-     - 233,892
+     - 321,404
 
-We synthesized the whole decoder at the ASAP7 slow corner with RVT cells and the 2.083 ns clock. It came to 220,084 registers and 1.51 million cells (0.195 square millimetres). That is fewer registers than written, because synthesis removes the last iteration's messages and parity posteriors and the constant high bits of the first layer stages. The clock was met on the synthesis layout estimate, with the worst path in the min tree of the second stage, and a build for speed was estimated at about 1 ns to spare. No layout has been run. Each stage enable fans out to about 12,000 flops and will need a buffer tree or clock gates.
+Synthesis removes the last iteration's messages and parity posteriors and the constant high bits of the first layer stages, so it keeps fewer registers than written.
+
+The three-stage unit, synthesized whole, came to 220,084 registers and 1.51 million cells. Its worst path ran from ``u_cnu.q_r`` to ``u_cnu.root_r`` through 36 levels of the minimum tree, with 8 ps of slack by the synthesis estimate and -278 ps with an ideal clock. The tree was split over two stages for that reason. Each stage enable fans out to about 12,000 flops and will need a buffer tree or clock gates.
+
+Sub-module builds
+~~~~~~~~~~~~~~~~~
+
+At 1.5 million cells the decoder is far too large to lay out whole, so it is built from modules that can each be synthesized and laid out as a top with the common constraints. Every one of them has registered outputs and takes its inputs into a register or into the Q stage.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Top
+     - Parameters
+     - Contents
+   * - ``bfec_ldpc_cnu``
+     - none
+     - one check-node unit
+   * - ``bfec_ldpc_layer``
+     - ``LAYER`` (0 or 1)
+     - one layer stage of one codeword
+   * - ``bfec_ldpc_codeword``
+     - none
+     - one codeword, a quarter of the decoder
+   * - ``bfec_ldpc_dec``
+     - ``CODEWORDS`` (1 to 4)
+     - the decoder with ``CODEWORDS`` codewords per cycle
+
+Note that a layer stage taken alone has its message inputs on ports, so the Q stage of that build sees the input budget of the constraints. Inside the decoder the messages come from the message delays, with a full cycle.
 
 Verification
 ~~~~~~~~~~~~
