@@ -1,4 +1,4 @@
-// Check-node unit: one check of one layer, three clock stages.
+// Check-node unit: one check of one layer, four clock stages.
 module bfec_ldpc_cnu
   import bfec_pkg::*;
   import bfec_ldpc_pkg::*;
@@ -70,12 +70,12 @@ module bfec_ldpc_cnu
     if (i_enable[0]) q_r <= q_nxt;
   end
 
-  // STAGE 2: MIN1, MIN2, INDEX AND PARITY
-  node_t tree_root;
+  // STAGE 2: LOWER TREE LEVELS AND PARITY
+  node_t [TREE_NODES-1:0] tree_nxt;
   logic check_parity;
   smag_t [SLOTS-1:0] q2_r;
-  node_t root_r;
-  logic parity_r;
+  node_t [TREE_NODES-1:0] tree_r;
+  logic parity2_r;
 
   always_comb begin
     node_t node[SLOTS];
@@ -89,14 +89,15 @@ module bfec_ldpc_cnu
 
     // pairwise tree in place, an odd last node moves up unchanged
     width = SLOTS;
-    for (int level = 0; level < TREE_LEVELS; level++) begin
+    for (int level = 0; level < TREE_SPLIT; level++) begin
       for (int i = 0; i < SLOTS / 2; i++) begin
         if (2 * i + 1 < width) node[i] = merge(node[2*i], node[2*i+1]);
       end
       if (width[0]) node[width>>1] = node[width-1];
       width = (width + 1) >> 1;
     end
-    tree_root = node[0];
+
+    for (int n = 0; n < TREE_NODES; n++) tree_nxt[n] = node[n];
 
     check_parity = 1'b0;
     for (int s = 0; s < SLOTS; s++) check_parity ^= q_r[s].neg;
@@ -105,46 +106,76 @@ module bfec_ldpc_cnu
   always_ff @(posedge i_clk) begin
     if (i_enable[1]) begin
       q2_r <= q_r;
-      root_r <= tree_root;
-      parity_r <= check_parity;
+      tree_r <= tree_nxt;
+      parity2_r <= check_parity;
     end
   end
 
-  // STAGE 3: R_new AND P = sat(Q + R_new)
-  mag_t mag1_norm;
-  mag_t mag2_norm;
+  // STAGE 3: UPPER TREE LEVELS AND NORMALIZATION
+  node_t tree_root;
+  smag_t [SLOTS-1:0] q3_r;
+  mag_t mag1_r;
+  mag_t mag2_r;
+  logic [SLOT_W-1:0] idx_r;
+  logic parity_r;
+
+  always_comb begin
+    node_t node[TREE_NODES];
+    int unsigned width;
+
+    for (int n = 0; n < TREE_NODES; n++) node[n] = tree_r[n];
+
+    width = TREE_NODES;
+    for (int level = TREE_SPLIT; level < TREE_LEVELS; level++) begin
+      for (int i = 0; i < TREE_NODES / 2; i++) begin
+        if (2 * i + 1 < width) node[i] = merge(node[2*i], node[2*i+1]);
+      end
+      if (width[0]) node[width>>1] = node[width-1];
+      width = (width + 1) >> 1;
+    end
+    tree_root = node[0];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_enable[2]) begin
+      q3_r <= q2_r;
+      mag1_r <= normalize(tree_root.min1);
+      mag2_r <= normalize(tree_root.min2);
+      idx_r <= tree_root.idx;
+      parity_r <= parity2_r;
+    end
+  end
+
+  // STAGE 4: R_NEW AND P = sat(Q + R_new)
   post_t [SLOTS-1:0] post_nxt;
   msg_t msg_nxt;
 
   // Q + R_new is +-(|Q| + r) with r the message as seen from a positive Q. Both signs are
   // formed in parallel and the sign of Q picks one.
   always_comb begin
-    mag1_norm = normalize(root_r.min1);
-    mag2_norm = normalize(root_r.min2);
-
     for (int s = 0; s < SLOTS; s++) begin
       logic signed [POST_W:0] r_new;
       logic signed [POST_W:0] sum_pos;
       logic signed [POST_W:0] sum_neg;
 
-      r_new = (POST_W + 1)'((s == int'(root_r.idx)) ? mag2_norm : mag1_norm);
+      r_new = (POST_W + 1)'((s == int'(idx_r)) ? mag2_r : mag1_r);
       if (parity_r) r_new = -r_new;
-      sum_pos = (POST_W + 1)'(q2_r[s].mag) + r_new;
-      sum_neg = -(POST_W + 1)'(q2_r[s].mag) - r_new;
+      sum_pos = (POST_W + 1)'(q3_r[s].mag) + r_new;
+      sum_neg = -(POST_W + 1)'(q3_r[s].mag) - r_new;
 
-      if (!q2_r[s].neg) post_nxt[s] = (sum_pos > SUM_MAX) ? post_t'(SUM_MAX) : post_t'(sum_pos);
+      if (!q3_r[s].neg) post_nxt[s] = (sum_pos > SUM_MAX) ? post_t'(SUM_MAX) : post_t'(sum_pos);
       else post_nxt[s] = (sum_neg < -SUM_MAX) ? post_t'(-SUM_MAX) : post_t'(sum_neg);
 
-      msg_nxt.sign[s] = parity_r ^ q2_r[s].neg;
+      msg_nxt.sign[s] = parity_r ^ q3_r[s].neg;
     end
 
-    msg_nxt.idx  = root_r.idx;
-    msg_nxt.mag1 = mag1_norm;
-    msg_nxt.mag2 = mag2_norm;
+    msg_nxt.idx  = idx_r;
+    msg_nxt.mag1 = mag1_r;
+    msg_nxt.mag2 = mag2_r;
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_enable[2]) begin
+    if (i_enable[3]) begin
       o_post <= post_nxt;
       o_msg  <= msg_nxt;
     end
@@ -153,14 +184,16 @@ module bfec_ldpc_cnu
   // ASSERTIONS
   // Both hold for any register contents, so they need no reset.
 `ifndef SYNTHESIS
-  a_tree_order :
-  assert property (@(posedge i_clk)
-      i_enable[1] |-> tree_root.min1 <= tree_root.min2 && tree_root.idx < SLOT_W'(SLOTS))
-  else $error("min tree out of order");
+  for (genvar n = 0; n < TREE_NODES; n++) begin : g_node_check
+    a_tree_order :
+    assert property (@(posedge i_clk)
+        i_enable[1] |-> tree_nxt[n].min1 <= tree_nxt[n].min2 && tree_nxt[n].idx >> TREE_SPLIT == n)
+    else $error("min tree node %0d out of order", n);
+  end
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot_check
     a_post_range :
-    assert property (@(posedge i_clk) i_enable[2] |-> post_nxt[s] >= -post_t'(POST_MAX))
+    assert property (@(posedge i_clk) i_enable[3] |-> post_nxt[s] >= -post_t'(POST_MAX))
     else $error("posterior below -%0d", POST_MAX);
   end
 `endif

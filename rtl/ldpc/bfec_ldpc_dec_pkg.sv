@@ -6,7 +6,7 @@ package bfec_ldpc_dec_pkg;
 
   // PIPELINE
   localparam int unsigned LAYER_STAGES = ITERATIONS * LAYERS;
-  localparam int unsigned STAGE_CYCLES = 3;  // Q, min tree, update
+  localparam int unsigned STAGE_CYCLES = 4;  // Q, lower tree, upper tree, update
   localparam int unsigned LATENCY = 1 + LAYER_STAGES * STAGE_CYCLES;
   localparam int unsigned SYNDROME_CYCLES = 3;  // parity, group counts, total
 
@@ -15,6 +15,8 @@ package bfec_ldpc_dec_pkg;
   localparam int unsigned PARITY_SLOT = SLOTS - 1;
   localparam int unsigned QMAG_W = POST_W - 1;
   localparam int unsigned TREE_LEVELS = $clog2(SLOTS);
+  localparam int unsigned TREE_SPLIT = 3;  // levels before the tree register
+  localparam int unsigned TREE_NODES = (SLOTS + (1 << TREE_SPLIT) - 1) >> TREE_SPLIT;
 
   typedef logic [MAG_W-1:0] mag_t;
 

@@ -1,7 +1,7 @@
 module tb_ldpc;
   import bfec_pkg::*;
 
-  localparam int unsigned LATENCY = 19;  // documented decoder latency, cycles
+  localparam int unsigned LATENCY = 25;  // documented decoder latency, cycles
   localparam int unsigned HISTORY = 64;
   localparam int unsigned WATCHDOG_CYCLES = 200_000;
   localparam int unsigned MAX_REPORTS = 8;
