@@ -102,3 +102,38 @@ The plan was reviewed against the requirements before any RTL was written, by re
      - serious
      - A start is sent as 0101 and accepted with at most three mismatches, which no contiguous inversion of a zero field produces.
      - ``test-handoff-start``, ``test-top-start-field-burst``
+
+Four-stage check-node pipeline
+------------------------------
+
+The change that split the inner decoder's minimum tree over two register stages was reviewed in the same way, from the requirements and the decoder note alone. No fault was found. The cases below were worked through and are kept with the tests that cover them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Case worked
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - L1
+     - The message of layer stage ``k`` is written in register ``4k + 4`` and must sit beside the posteriors of register ``4k + 8`` when layer stage ``k + 2`` forms Q.
+     - none
+     - The four-deep message delay meets it.
+     - ``test-ldpc-random``, ``test-ldpc-awgn`` (bit-exact posteriors after three iterations)
+   * - L2
+     - A valid gap between two words must not move a message, tag or hard decision against its codeword.
+     - none
+     - Every delay line loads on the same stage enables as the datapath.
+     - the gap segments of every ``test-ldpc-*`` bench case, ``test-top-gap-invariance``
+   * - L3
+     - The split tree must keep the lowest slot as ``idx`` on a tie and treat the leaf ``min2`` of 31 as no value.
+     - none
+     - The levels are the same in the same order, with a register between the third and fourth.
+     - ``test-ldpc-sat``, ``test-ldpc-random`` (small magnitudes, many ties)
+   * - L4
+     - Six more cycles must not push the receive path past 1,800 cycles from a frame's last input to its last output.
+     - none
+     - The path goes from 1,638 to 1,644 cycles.
+     - ``test-top-full-rate``

@@ -283,20 +283,20 @@ We ran the 33 cases with ``make -k -j3`` and the target of each case, on a share
      - Note
    * - ``noise-free``
      - pass
-     - 41
-     - 10 frames out, latency 1,638 cycles
+     - 65
+     - 10 frames out, latency 1,644 cycles
    * - ``awgn-1e3``, ``awgn-5e3``, ``awgn-1e2``
      - pass
      - 39 to 48
      - no frame flagged
    * - ``gaps-random``
      - pass
-     - 51
-     - latency 2,059 to 2,189 cycles with 70% input valid
+     - 88
+     - latency 2,064 to 2,196 cycles with 70% input valid
    * - ``full-rate``
      - pass
-     - 94
-     - 38 frames, latency 1,638 cycles for every frame
+     - 80
+     - 38 frames, latency 1,644 cycles for every frame
    * - ``bp-full``
      - pass
      - 65

@@ -220,7 +220,67 @@ Size and timing
 
 Synthesis removes the last iteration's messages and parity posteriors and the constant high bits of the first layer stages, so it keeps fewer registers than written.
 
-The three-stage unit, synthesized whole, came to 220,084 registers and 1.51 million cells. Its worst path ran from ``u_cnu.q_r`` to ``u_cnu.root_r`` through 36 levels of the minimum tree, with 8 ps of slack by the synthesis estimate and -278 ps with an ideal clock. The tree was split over two stages for that reason. Each stage enable fans out to about 12,000 flops and will need a buffer tree or clock gates.
+The three-stage unit, synthesized whole, came to 220,084 registers and 1.51 million cells. Its worst path ran from ``u_cnu.q_r`` to ``u_cnu.root_r`` through 36 levels of the minimum tree, with 8 ps of slack by the synthesis estimate and -278 ps with an ideal clock. The tree was split over two stages for that reason.
+
+We then synthesized ``bfec_ldpc_cnu`` and ``bfec_ldpc_layer`` alone, each as the top of the unit's file lists with the common constraints and the slow-corner RVT libraries of ``make synth-bfec_ldpc_dec``. The whole decoder was not synthesized again. The slacks below are with an ideal clock unless marked.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Cells
+     - Registers
+     - Path
+     - Levels
+     - Slack (ps)
+   * - ``bfec_ldpc_cnu``, three stages
+     - 3,944
+     - 456
+     - ``q_r`` to ``root_r``, the whole tree
+     - 36
+     - 76
+   * - ``bfec_ldpc_cnu``, four stages
+     - 4,412
+     - 624
+     - ``q_r`` to ``tree_r``, three tree levels and the parity
+     - 25
+     - 482
+   * -
+     -
+     -
+     - ``tree_r`` to ``mag2_r``, two tree levels and the normalization
+     - 22
+     - 806
+   * -
+     -
+     -
+     - ``parity_r`` to ``o_post``, the update
+     - 15
+     - 694
+   * -
+     -
+     -
+     - ``i_msg`` to ``q_r``, from the port
+     - 22
+     - 208
+   * - ``bfec_ldpc_layer``, four stages
+     - 72,895
+     - 10,496
+     - ``i_msg`` to ``q_r``, from the port
+     - 25
+     - -19
+   * -
+     -
+     -
+     - ``i_enable`` to ``tree_r``, from the port (estimate)
+     -
+     - 147
+
+The same tree gave 76 ps in a check-node unit alone and -278 ps in the whole decoder, so a path in the decoder can lose about 350 ps against the module alone. The split tree keeps 482 ps in the module alone, which leaves more than 100 ps after that loss. Splitting after two levels instead of three gave 906 ps and 313 ps, and was not taken.
+
+The Q stage is the longest path of the four-stage unit. Inside the decoder it starts at a register of the message delay and has about 800 ps to spare. In a layer stage taken alone it starts at an input port with 40% of the period already spent, and it misses by 19 ps with an ideal clock. That build is for layout only (see Sub-module builds), and its estimate meets the clock.
+
+Each stage enable fans out to about 11,600 flops in the decoder and will need a buffer tree or clock gates.
 
 Sub-module builds
 ~~~~~~~~~~~~~~~~~
