@@ -334,5 +334,8 @@ The bench in ``dv/units/ldpc`` compares every valid word bit-exactly with the re
    * - ``test-ldpc-zero``
      - 500 all-zero words
      - pass
+   * - ``test-ldpc-reduced``
+     - the AWGN case on the build of ``CODEWORDS`` = 1, 2,000 words
+     - pass
 
 The simulator runs the bench at about 1,600 cycles a second with the model and the checks, after about 3 s of compilation. Verilator takes about 45 s to lint the decoder on an idle machine, because it treats each of the 384 check-node units on its own.

@@ -1,5 +1,8 @@
-module tb_ldpc;
+module tb_ldpc
   import bfec_pkg::*;
+#(
+    parameter int unsigned CODEWORDS = CW_PER_CYCLE  // reduced-size build of the decoder
+);
 
   localparam int unsigned LATENCY = 25;  // documented decoder latency, cycles
   localparam int unsigned HISTORY = 64;
@@ -24,15 +27,17 @@ module tb_ldpc;
   logic i_valid = 1'b0;
   word_tag_t i_tag = '0;
   logic i_eos = 1'b0;
-  llr_t [LANES-1:0] i_llr = '0;
+  llr_t [CODEWORDS*INNER_N-1:0] i_llr = '0;
   logic o_valid;
   word_tag_t o_tag;
   logic o_eos;
-  ldpc_cw_t [CW_PER_CYCLE-1:0] o_cw;
+  ldpc_cw_t [CODEWORDS-1:0] o_cw;
 
   always #1 i_clk = ~i_clk;
 
-  bfec_ldpc_dec u_dut (
+  bfec_ldpc_dec #(
+      .CODEWORDS(CODEWORDS)
+  ) u_dut (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(i_valid),
@@ -49,10 +54,10 @@ module tb_ldpc;
   logic hist_valid[HISTORY];
   logic hist_eos[HISTORY];
   word_tag_t hist_tag[HISTORY];
-  byte hist_post[HISTORY][CW_PER_CYCLE][INNER_K];
-  byte unsigned hist_sign[HISTORY][CW_PER_CYCLE][INNER_K];
-  int hist_unsat[HISTORY][CW_PER_CYCLE];
-  byte unsigned hist_info[HISTORY][CW_PER_CYCLE][INNER_K];
+  byte hist_post[HISTORY][CODEWORDS][INNER_K];
+  byte unsigned hist_sign[HISTORY][CODEWORDS][INNER_K];
+  int hist_unsat[HISTORY][CODEWORDS];
+  byte unsigned hist_info[HISTORY][CODEWORDS][INNER_K];
   logic hist_coded[HISTORY];
 
   // STATISTICS
@@ -156,7 +161,7 @@ module tb_ldpc;
     byte unsigned info[INNER_K];
     bit coded;
 
-    for (int w = 0; w < CW_PER_CYCLE; w++) begin
+    for (int w = 0; w < CODEWORDS; w++) begin
       make_codeword(llr, info, coded);
       foreach (llr[p]) i_llr[INNER_N*w+p] = llr_t'(llr[p]);
       bfec_ldpc_decode(llr, hist_post[slot][w], hist_sign[slot][w], hist_unsat[slot][w]);
@@ -189,7 +194,7 @@ module tb_ldpc;
       fail($sformatf("cycle %0d: tag %h, expected %h", cycle, o_tag, hist_tag[slot]));
     end
 
-    for (int w = 0; w < CW_PER_CYCLE; w++) begin
+    for (int w = 0; w < CODEWORDS; w++) begin
       int unsigned post_bad;
       int unsigned sign_bad;
       int magnitude;

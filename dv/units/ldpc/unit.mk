@@ -5,7 +5,7 @@ LDPC_WORDS := 4000
 # $(call ldpc_bench,CASE,SEED,ARGS)
 ldpc_bench = $(call sim_run,tb_ldpc,$(2),$(LDPC_BENCH) $(call sim_dpi,$(MODEL_SO)) +case=$(1) $(3))
 
-.PHONY: test-ldpc-pkg test-ldpc-random test-ldpc-awgn test-ldpc-sat test-ldpc-zero
+.PHONY: test-ldpc-pkg test-ldpc-random test-ldpc-awgn test-ldpc-sat test-ldpc-zero test-ldpc-reduced
 
 test-ldpc-pkg:
 	@$(RUN) ldpc-pkg $(call sim_run,tb_ldpc_pkg,1,-f rtl/common.f dv/units/ldpc/tb_ldpc_pkg.sv)
@@ -23,4 +23,10 @@ test-ldpc-sat: $(MODEL_SO)
 test-ldpc-zero: $(MODEL_SO)
 	@$(RUN) ldpc-zero $(call ldpc_bench,zero,4,+words=500)
 
-TEST_TARGETS += test-ldpc-pkg test-ldpc-random test-ldpc-awgn test-ldpc-sat test-ldpc-zero
+# The reduced-size build that layout takes, one codeword a cycle.
+test-ldpc-reduced: $(MODEL_SO)
+	@$(RUN) ldpc-reduced $(call sim_run,tb_ldpc_one,5,$(LDPC_BENCH) dv/units/ldpc/tb_ldpc_one.sv \
+	  $(call sim_dpi,$(MODEL_SO)) +case=awgn +words=2000)
+
+TEST_TARGETS += test-ldpc-pkg test-ldpc-random test-ldpc-awgn test-ldpc-sat test-ldpc-zero \
+  test-ldpc-reduced
