@@ -130,7 +130,7 @@ The change that split the inner decoder's minimum tree over two register stages 
    * - L3
      - The split tree must keep the lowest slot as ``idx`` on a tie and treat the leaf ``min2`` of 31 as no value.
      - none
-     - The levels are the same in the same order, with a register between the third and fourth.
+     - The levels and comparisons are the same in the same order. The register falls between the comparisons and the multiplexers of the third level, which the review saw as a cut after the third level.
      - ``test-ldpc-sat``, ``test-ldpc-random`` (small magnitudes, many ties)
    * - L4
      - Six more cycles must not push the receive path past 1,800 cycles from a frame's last input to its last output.

@@ -81,9 +81,9 @@ Register stage 0 holds the input word. Layer stage ``k`` (0..5) works on layer `
    * - ``4k + 1``
      - Q of the 17 slots of every check, sign-magnitude
    * - ``4k + 2``
-     - Q again, the three nodes left after three tree levels, and the check parity ``S``
+     - Q again, the five nodes left after two tree levels with the comparisons of the third, and the check parity ``S``
    * - ``4k + 3``
-     - Q again, normalized ``min1`` and ``min2``, ``idx`` and ``S``
+     - Q again, ``min1``, ``min2``, ``idx`` and ``S``
    * - ``4k + 4``
      - new posteriors, and the new message of every check
    * - 1 to 3
@@ -139,14 +139,16 @@ The first stage forms ``Q = sat(P - R_old)`` for the 17 slots, where ``R_old`` h
 
 The minimum tree is split over the second and third stages. The tree takes ``m = min(|Q|, 31)``, which in sign-magnitude is two gates (bits 6 and 5 of ``|Q|`` force 31). A pairwise tree of five levels finds ``min1``, ``min2`` and ``idx``. Each node keeps ``(min1, min2, idx)``, lower slots sit on the left, and a tie goes to the left, so ``idx`` is the lowest slot holding ``min1``. The parity slot has no partner at the first level and moves up until the last merge.
 
-- The second stage runs the first three levels (17, 9, 5 to 3 nodes) and registers the three nodes, which cover slots 0 to 7, 8 to 15 and 16. It also registers the check parity ``S``, the XOR of the 17 signs.
-- The third stage runs the last two levels (3, 2 to 1 node), normalizes both minima once (``n - (n >> 2)``) and registers ``mag1``, ``mag2`` and ``idx`` with ``S``.
+A merge is three comparisons (left ``min1`` against right ``min1``, and each side's ``min2`` against the other side's ``min1``) followed by multiplexers. The register cuts the third level between the two.
 
-A split after three levels leaves the fewest registered nodes. The tree registers in stage 2 hold 45 bits, of which synthesis removes the constant ones (``min2`` and ``idx`` of the parity slot and the upper ``idx`` bits of the two others).
+- The second stage runs the first two levels (17, 9 to 5 nodes) and the comparisons of the third. It registers the five nodes, which cover slots 0 to 3, 4 to 7, 8 to 11, 12 to 15 and 16, with the three comparison bits of each of the two merges. It also registers the check parity ``S``, the XOR of the 17 signs.
+- The third stage finishes the third level with the registered comparisons, runs the last two levels (3, 2 to 1 node) and registers ``min1``, ``min2`` and ``idx`` with ``S``.
 
-The fourth stage picks the magnitude for each slot and forms ``Q + R_new`` for both signs of Q in parallel. With ``r`` the message as seen from a positive Q, the result is ``sat(|Q| + r)`` for a positive Q and ``sat(-|Q| - r)`` for a negative one. The same stage registers the message for the next iteration.
+The fourth stage normalizes both minima once (``n - (n >> 2)``), picks the magnitude for each slot and forms ``Q + R_new`` for both signs of Q in parallel. With ``r`` the message as seen from a positive Q, the result is ``sat(|Q| + r)`` for a positive Q and ``sat(-|Q| - r)`` for a negative one. The same stage registers the message for the next iteration.
 
-Q is carried through stages 2 and 3 unchanged, because the fourth stage needs its sign and magnitude. The split adds 182 flops to each check-node unit as written, 136 of them for the extra copy of Q, or about 70,000 in the decoder.
+The cut inside the third level and the normalization in the fourth stage balance the three stages. A cut after three whole levels with the normalization in the third stage left the second stage with 482 ps and the third with 806 ps in a check-node unit alone, and the second stage lost most of that in a larger build (see Size and timing).
+
+Q is carried through stages 2 and 3 unchanged, because the fourth stage needs its sign and magnitude. The split adds 218 flops to each check-node unit as written, 136 of them for the extra copy of Q, or about 84,000 in the decoder. Synthesis removes 22 of them, the constant ``min2`` and ``idx`` of the parity slot's node and the upper ``idx`` bits of the other four.
 
 Message storage
 ~~~~~~~~~~~~~~~
@@ -207,8 +209,8 @@ Size and timing
      - Flops
    * - input register
      - 5,760
-   * - layer stages, 24 x (16 check-node units of 638 flops, and 512 parity delay)
-     - 257,280
+   * - layer stages, 24 x (16 check-node units of 674 flops, and 512 parity delay)
+     - 271,104
    * - message delays, 16 x 2,048
      - 32,768
    * - channel hard decisions, 4 x 24 x 256
@@ -216,7 +218,7 @@ Size and timing
    * - unsatisfied counts and control
      - 1,020
    * - written in the RTL
-     - 321,404
+     - 335,228
 
 Synthesis removes the last iteration's messages and parity posteriors and the constant high bits of the first layer stages, so it keeps fewer registers than written.
 

@@ -24,19 +24,39 @@ module bfec_ldpc_cnu
   localparam mag_t MAG_MAX = '1;
   localparam logic signed [POST_W:0] SUM_MAX = (POST_W + 1)'(POST_MAX);
 
+  // comparisons of one merge, taken a stage ahead of its multiplexers
+  typedef struct packed {
+    logic left_first;
+    logic left_min2;
+    logic right_min2;
+  } decision_t;
+
   // Lower slots sit on the left, so a tie keeps the lowest slot.
-  function automatic node_t merge(input node_t left, input node_t right);
+  function automatic decision_t decide(input node_t left, input node_t right);
+    decision_t decision;
+    decision.left_first = left.min1 <= right.min1;
+    decision.left_min2  = left.min2 < right.min1;
+    decision.right_min2 = right.min2 < left.min1;
+    return decision;
+  endfunction
+
+  function automatic node_t select(input node_t left, input node_t right,
+                                   input decision_t decision);
     node_t node;
-    if (left.min1 <= right.min1) begin
+    if (decision.left_first) begin
       node.min1 = left.min1;
       node.idx  = left.idx;
-      node.min2 = (left.min2 < right.min1) ? left.min2 : right.min1;
+      node.min2 = decision.left_min2 ? left.min2 : right.min1;
     end else begin
       node.min1 = right.min1;
       node.idx  = right.idx;
-      node.min2 = (right.min2 < left.min1) ? right.min2 : left.min1;
+      node.min2 = decision.right_min2 ? right.min2 : left.min1;
     end
     return node;
+  endfunction
+
+  function automatic node_t merge(input node_t left, input node_t right);
+    return select(left, right, decide(left, right));
   endfunction
 
   function automatic mag_t normalize(input mag_t n);
@@ -72,9 +92,11 @@ module bfec_ldpc_cnu
 
   // STAGE 2: LOWER TREE LEVELS AND PARITY
   node_t [TREE_NODES-1:0] tree_nxt;
+  decision_t [TREE_NODES/2-1:0] decision_nxt;
   logic check_parity;
   smag_t [SLOTS-1:0] q2_r;
   node_t [TREE_NODES-1:0] tree_r;
+  decision_t [TREE_NODES/2-1:0] decision_r;
   logic parity2_r;
 
   always_comb begin
@@ -98,6 +120,7 @@ module bfec_ldpc_cnu
     end
 
     for (int n = 0; n < TREE_NODES; n++) tree_nxt[n] = node[n];
+    for (int i = 0; i < TREE_NODES / 2; i++) decision_nxt[i] = decide(node[2*i], node[2*i+1]);
 
     check_parity = 1'b0;
     for (int s = 0; s < SLOTS; s++) check_parity ^= q_r[s].neg;
@@ -107,15 +130,16 @@ module bfec_ldpc_cnu
     if (i_enable[1]) begin
       q2_r <= q_r;
       tree_r <= tree_nxt;
+      decision_r <= decision_nxt;
       parity2_r <= check_parity;
     end
   end
 
-  // STAGE 3: UPPER TREE LEVELS AND NORMALIZATION
+  // STAGE 3: UPPER TREE LEVELS
   node_t tree_root;
   smag_t [SLOTS-1:0] q3_r;
-  mag_t mag1_r;
-  mag_t mag2_r;
+  mag_t min1_r;
+  mag_t min2_r;
   logic [SLOT_W-1:0] idx_r;
   logic parity_r;
 
@@ -125,8 +149,14 @@ module bfec_ldpc_cnu
 
     for (int n = 0; n < TREE_NODES; n++) node[n] = tree_r[n];
 
-    width = TREE_NODES;
-    for (int level = TREE_SPLIT; level < TREE_LEVELS; level++) begin
+    // the level split by the register, then the rest
+    for (int i = 0; i < TREE_NODES / 2; i++) begin
+      node[i] = select(tree_r[2*i], tree_r[2*i+1], decision_r[i]);
+    end
+    if (TREE_NODES % 2 == 1) node[TREE_NODES/2] = tree_r[TREE_NODES-1];
+
+    width = (TREE_NODES + 1) / 2;
+    for (int level = TREE_SPLIT + 1; level < TREE_LEVELS; level++) begin
       for (int i = 0; i < TREE_NODES / 2; i++) begin
         if (2 * i + 1 < width) node[i] = merge(node[2*i], node[2*i+1]);
       end
@@ -139,26 +169,31 @@ module bfec_ldpc_cnu
   always_ff @(posedge i_clk) begin
     if (i_enable[2]) begin
       q3_r <= q2_r;
-      mag1_r <= normalize(tree_root.min1);
-      mag2_r <= normalize(tree_root.min2);
+      min1_r <= tree_root.min1;
+      min2_r <= tree_root.min2;
       idx_r <= tree_root.idx;
       parity_r <= parity2_r;
     end
   end
 
   // STAGE 4: R_NEW AND P = sat(Q + R_new)
+  mag_t mag1;
+  mag_t mag2;
   post_t [SLOTS-1:0] post_nxt;
   msg_t msg_nxt;
 
   // Q + R_new is +-(|Q| + r) with r the message as seen from a positive Q. Both signs are
   // formed in parallel and the sign of Q picks one.
   always_comb begin
+    mag1 = normalize(min1_r);
+    mag2 = normalize(min2_r);
+
     for (int s = 0; s < SLOTS; s++) begin
       logic signed [POST_W:0] r_new;
       logic signed [POST_W:0] sum_pos;
       logic signed [POST_W:0] sum_neg;
 
-      r_new = (POST_W + 1)'((s == int'(idx_r)) ? mag2_r : mag1_r);
+      r_new = (POST_W + 1)'((s == int'(idx_r)) ? mag2 : mag1);
       if (parity_r) r_new = -r_new;
       sum_pos = (POST_W + 1)'(q3_r[s].mag) + r_new;
       sum_neg = -(POST_W + 1)'(q3_r[s].mag) - r_new;
@@ -170,8 +205,8 @@ module bfec_ldpc_cnu
     end
 
     msg_nxt.idx  = idx_r;
-    msg_nxt.mag1 = mag1_r;
-    msg_nxt.mag2 = mag2_r;
+    msg_nxt.mag1 = mag1;
+    msg_nxt.mag2 = mag2;
   end
 
   always_ff @(posedge i_clk) begin

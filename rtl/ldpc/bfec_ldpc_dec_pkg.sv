@@ -15,7 +15,7 @@ package bfec_ldpc_dec_pkg;
   localparam int unsigned PARITY_SLOT = SLOTS - 1;
   localparam int unsigned QMAG_W = POST_W - 1;
   localparam int unsigned TREE_LEVELS = $clog2(SLOTS);
-  localparam int unsigned TREE_SPLIT = 3;  // levels before the tree register
+  localparam int unsigned TREE_SPLIT = 2;  // whole levels before the tree register
   localparam int unsigned TREE_NODES = (SLOTS + (1 << TREE_SPLIT) - 1) >> TREE_SPLIT;
 
   typedef logic [MAG_W-1:0] mag_t;
