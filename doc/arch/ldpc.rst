@@ -224,7 +224,7 @@ Synthesis removes the last iteration's messages and parity posteriors and the co
 
 The three-stage unit, synthesized whole, came to 220,084 registers and 1.51 million cells. Its worst path ran from ``u_cnu.q_r`` to ``u_cnu.root_r`` through 36 levels of the minimum tree, with 8 ps of slack by the synthesis estimate and -278 ps with an ideal clock. The tree was split over two stages for that reason.
 
-We then synthesized ``bfec_ldpc_cnu`` and ``bfec_ldpc_layer`` alone, each as the top of the unit's file lists with the common constraints and the slow-corner RVT libraries of ``make synth-bfec_ldpc_dec``. The whole decoder was not synthesized again. The slacks below are with an ideal clock unless marked.
+We then synthesized ``bfec_ldpc_cnu``, ``bfec_ldpc_layer`` and ``bfec_ldpc_codeword`` alone, each as the top of the unit's file lists with the common constraints and the slow-corner RVT libraries of ``make synth-bfec_ldpc_dec``. The whole decoder was not synthesized again. Slacks are with an ideal clock unless marked as the synthesis estimate.
 
 .. list-table::
    :header-rows: 1
@@ -241,48 +241,90 @@ We then synthesized ``bfec_ldpc_cnu`` and ``bfec_ldpc_layer`` alone, each as the
      - ``q_r`` to ``root_r``, the whole tree
      - 36
      - 76
-   * - ``bfec_ldpc_cnu``, four stages
-     - 4,412
-     - 624
-     - ``q_r`` to ``tree_r``, three tree levels and the parity
-     - 25
-     - 482
+   * - ``bfec_ldpc_cnu``
+     - 4,522
+     - 652
+     - ``q_r`` to ``decision_r``, two tree levels and the third level's comparisons
+     - 23
+     - 698
    * -
      -
      -
-     - ``tree_r`` to ``mag2_r``, two tree levels and the normalization
-     - 22
-     - 806
+     - ``decision_r`` to ``min2_r``, the rest of the tree
+     - 17
+     - 753
    * -
      -
      -
-     - ``parity_r`` to ``o_post``, the update
-     - 15
-     - 694
+     - ``min1_r`` to ``o_post``, the update
+     - 21
+     - 725
    * -
      -
      -
      - ``i_msg`` to ``q_r``, from the port
-     - 22
-     - 208
-   * - ``bfec_ldpc_layer``, four stages
-     - 72,895
-     - 10,496
+     - 18
+     - 173
+   * - ``bfec_ldpc_layer``
+     - 73,655
+     - 10,944
      - ``i_msg`` to ``q_r``, from the port
-     - 25
-     - -19
+     -
+     - -84
    * -
      -
      -
-     - ``i_enable`` to ``tree_r``, from the port (estimate)
+     - ``i_enable`` to ``min2_r``, from the port (estimate)
      -
-     - 147
+     - 139
+   * - ``bfec_ldpc_codeword``
+     - 440,523
+     - 75,572
+     - ``min2_r`` to ``o_post``, the worst path
+     -
+     - 397
+   * -
+     -
+     -
+     - ``min1_r`` to ``o_post``, the worst between registers (estimate)
+     -
+     - 183
+   * -
+     -
+     -
+     - ``i_enable`` to ``o_post``, from the port (estimate)
+     -
+     - 53
+   * - ``bfec_ldpc_dec``, ``CODEWORDS`` = 1
+     - 435,867
+     - 76,416
+     - ``min1_r`` to ``o_post``, the worst path
+     -
+     - 394
+   * -
+     -
+     -
+     - ``parity_r`` to ``o_post``, the worst between registers (estimate)
+     -
+     - 128
+   * -
+     -
+     -
+     - ``q_r`` to ``decision_r``, the lower tree (estimate)
+     -
+     - 157
+   * -
+     -
+     -
+     - ``valid_r`` through a stage enable to ``q_r`` (estimate)
+     -
+     - 206
 
-The same tree gave 76 ps in a check-node unit alone and -278 ps in the whole decoder, so a path in the decoder can lose about 350 ps against the module alone. The split tree keeps 482 ps in the module alone, which leaves more than 100 ps after that loss. Splitting after two levels instead of three gave 906 ps and 313 ps, and was not taken.
+The three-stage tree gave 76 ps in a check-node unit alone and -278 ps in the whole decoder, so a path in the decoder can lose about 350 ps against the module alone. In the codeword build and the one-codeword decoder the stages keep at least 394 ps with an ideal clock and 128 ps by the estimate. A first version cut the tree after three whole levels and normalized in the third stage. It kept 482 ps in a check-node unit alone, but only 187 ps (63 ps by the estimate) in the codeword build, so the cut was moved.
 
-The Q stage is the longest path of the four-stage unit. Inside the decoder it starts at a register of the message delay and has about 800 ps to spare. In a layer stage taken alone it starts at an input port with 40% of the period already spent, and it misses by 19 ps with an ideal clock. That build is for layout only (see Sub-module builds), and its estimate meets the clock.
+The Q stage is the longest path of a check-node unit taken alone, because its message arrives at an input port with 40% of the period already spent. Inside the decoder it starts at a register of the message delay and has about 800 ps to spare. A layer stage taken alone misses by 84 ps on that path with an ideal clock, although its estimate meets the clock, so the codeword is the better top for layout. The enable ports of a codeword build carry the port budget and a fan-out of about 3,000 flops each, which leaves them 53 ps by the estimate. Inside the decoder the enables start at registers.
 
-Each stage enable fans out to about 11,600 flops in the decoder and will need a buffer tree or clock gates.
+A stage enable fans out to as many as 15,000 flops in the decoder and will need a buffer tree or clock gates.
 
 Sub-module builds
 ~~~~~~~~~~~~~~~~~

@@ -32,11 +32,12 @@ module bfec_ldpc_cnu
   } decision_t;
 
   // Lower slots sit on the left, so a tie keeps the lowest slot.
-  function automatic decision_t decide(input node_t left, input node_t right);
+  function automatic decision_t decide(input mag_t left_min1, input mag_t left_min2,
+                                       input mag_t right_min1, input mag_t right_min2);
     decision_t decision;
-    decision.left_first = left.min1 <= right.min1;
-    decision.left_min2  = left.min2 < right.min1;
-    decision.right_min2 = right.min2 < left.min1;
+    decision.left_first = left_min1 <= right_min1;
+    decision.left_min2  = left_min2 < right_min1;
+    decision.right_min2 = right_min2 < left_min1;
     return decision;
   endfunction
 
@@ -56,7 +57,7 @@ module bfec_ldpc_cnu
   endfunction
 
   function automatic node_t merge(input node_t left, input node_t right);
-    return select(left, right, decide(left, right));
+    return select(left, right, decide(left.min1, left.min2, right.min1, right.min2));
   endfunction
 
   function automatic mag_t normalize(input mag_t n);
@@ -120,7 +121,9 @@ module bfec_ldpc_cnu
     end
 
     for (int n = 0; n < TREE_NODES; n++) tree_nxt[n] = node[n];
-    for (int i = 0; i < TREE_NODES / 2; i++) decision_nxt[i] = decide(node[2*i], node[2*i+1]);
+    for (int i = 0; i < TREE_NODES / 2; i++) begin
+      decision_nxt[i] = decide(node[2*i].min1, node[2*i].min2, node[2*i+1].min1, node[2*i+1].min2);
+    end
 
     check_parity = 1'b0;
     for (int s = 0; s < SLOTS; s++) check_parity ^= q_r[s].neg;
