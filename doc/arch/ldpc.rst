@@ -91,7 +91,7 @@ Register stage 0 holds the input word. Layer stage ``k`` (0..5) works on layer `
    * - 1 to 24
      - channel hard decisions of the 256 information bits, and from stage 4 the unsatisfied count
 
-A layer stage takes 4 cycles, an iteration 8, and the decoder 25 (the input register and six layer stages). The fourth stage adds 6 cycles to the decoder, and so to the receive path's latency from a frame's last input to its last output, which was 1,638 cycles at full rate in ``make test-top-full-rate`` with three-stage layers.
+A layer stage takes 4 cycles, an iteration 8, and the decoder 25 (the input register and six layer stages). The fourth stage added 6 cycles to the decoder, and so to the receive path's latency from a frame's last input to its last output. That latency is 1,644 cycles at full rate in ``make test-top-full-rate``, against 1,638 with three-stage layers and the limit of 1,800.
 
 Every datapath register of stage ``t`` loads only when stage ``t - 1`` holds a valid word. A gap in ``i_valid`` therefore moves down the pipe as a bubble and leaves the data registers as they were, which saves their clock power at the 87% input duty of a 400 Gb/s payload. The delay lines below load on the same enables, so they stay aligned with their codeword across any gap pattern.
 
@@ -141,8 +141,8 @@ The minimum tree is split over the second and third stages. The tree takes ``m =
 
 A merge is three comparisons (left ``min1`` against right ``min1``, and each side's ``min2`` against the other side's ``min1``) followed by multiplexers. The register cuts the third level between the two.
 
-- The second stage runs the first two levels (17, 9 to 5 nodes) and the comparisons of the third. It registers the five nodes, which cover slots 0 to 3, 4 to 7, 8 to 11, 12 to 15 and 16, with the three comparison bits of each of the two merges. It also registers the check parity ``S``, the XOR of the 17 signs.
-- The third stage finishes the third level with the registered comparisons, runs the last two levels (3, 2 to 1 node) and registers ``min1``, ``min2`` and ``idx`` with ``S``.
+- The second stage runs the first two levels, which take the 17 leaves to 9 nodes and then 5, and the comparisons of the third. It registers the five nodes, which cover slots 0 to 3, 4 to 7, 8 to 11, 12 to 15 and 16, with the three comparison bits of each of the two merges. It also registers the check parity ``S``, the XOR of the 17 signs.
+- The third stage finishes the third level with the registered comparisons, runs the last two levels (3 nodes to 2, then 1) and registers ``min1``, ``min2`` and ``idx`` with ``S``.
 
 The fourth stage normalizes both minima once (``n - (n >> 2)``), picks the magnitude for each slot and forms ``Q + R_new`` for both signs of Q in parallel. With ``r`` the message as seen from a positive Q, the result is ``sat(|Q| + r)`` for a positive Q and ``sat(-|Q| - r)`` for a negative one. The same stage registers the message for the next iteration.
 
