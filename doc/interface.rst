@@ -256,3 +256,43 @@ Reset
 -----
 
 ``i_rst_n`` resets the whole block. Clearing ``rx_en`` holds the receive path in reset while the rest runs. A receive-path reset discards every frame in progress. An output packet that has begun is not cut: it ends with a tlast beat that has ``o_rx_tuser`` set. A beat already offered when ``rx_en`` falls stays until it is accepted. If it was not a tlast beat, a closing beat follows with tlast and tuser set, tkeep all ones and zero data. While the receive path is in reset, ``i_llr`` is ignored and ``o_rx_tvalid`` is low apart from a beat already offered and such a closing beat.
+
+No port accepts a transfer while the logic behind it is in reset. A single cycle with ``i_rst_n`` low is a complete reset.
+
+Reset timing
+~~~~~~~~~~~~
+
+The paths take registered copies of ``i_rst_n`` and of ``RX_EN``, so their registers enter and leave reset one cycle after the port that feeds them closes or opens. A unit is in reset in a cycle when its reset input is low in that cycle, and its registers hold their reset values from the next cycle on. Below, ``c`` is the first cycle with ``i_rst_n`` low, ``r`` the first cycle with ``i_rst_n`` high again, and ``a`` the cycle of the access phase of a write to ``CTRL``. ``RX_EN`` and ``TX_EN`` read the written value from cycle ``a+1``.
+
+The LLR port accepts a word in exactly the cycles in which ``i_rst_n`` is high and ``RX_EN`` is 1. Every other word is dropped and counted nowhere. An accepted word waits one cycle in the input register, and the framer to the outer decoder run in reset in the cycle after every cycle in which the port is closed, so the first word after a reset meets them as they leave it.
+
+.. list-table:: Receive path around a reset
+   :header-rows: 1
+   :widths: 22 20 20 38
+
+   * - Event
+     - Words on ``i_llr``
+     - Framer to outer decoder
+     - Output stage and ``o_rx_tvalid``
+   * - ``i_rst_n`` falls in ``c``
+     - ``c-1`` is the last accepted
+     - in reset from ``c+1``
+     - in reset from ``c+1``. A beat can still be accepted in ``c``, and ``o_rx_tvalid`` is low from ``c+1``
+   * - ``i_rst_n`` rises in ``r``
+     - ``r`` is the first accepted
+     - in reset up to ``r``, running from ``r+1``
+     - in reset up to ``r``, ``o_rx_tvalid`` low up to ``r``
+   * - ``RX_EN`` cleared, access phase in ``a``
+     - ``a`` is the last accepted
+     - in reset from ``a+2``
+     - held in reset from ``a+1``, apart from the output register and its closing beat
+   * - ``RX_EN`` set, access phase in ``a``
+     - ``a+1`` is the first accepted
+     - in reset up to ``a+1``, running from ``a+2``
+     - running from ``a+1``
+
+For example, with ``i_rst_n`` low in cycles 100 to 107, the word of cycle 99 is the last one taken (its frame is discarded with the rest), the words of cycles 100 to 107 are dropped, and a stream whose alignment word starts at lane 0 in cycle 108 is found from that word. The receive units are in reset in cycles 101 to 108.
+
+The transmit path accepts a payload beat and offers a line word in a cycle only when ``i_rst_n`` is high and ``TX_EN`` is 1 in that cycle and in the one before. Its registers are in reset in the cycle after every cycle in which ``i_rst_n`` is low or ``TX_EN`` is 0. After a write that sets ``TX_EN`` in ``a``, ``o_tx_tready`` and ``o_line_valid`` can rise in ``a+2`` at the earliest, and after a write that clears it they are low from ``a+1``. With ``i_rst_n`` they are low from ``c`` to ``r``, and ``TX_EN`` is 0 after every reset.
+
+The register file takes ``i_rst_n`` directly, as `Registers`_ describes.

@@ -48,6 +48,7 @@ module bfec_regs_reset_tb;
   logic i_tx_ev_len_err;
 
   rx_cfg_t o_rx_cfg;
+  logic o_rx_en_nxt;
   logic o_tx_en;
   logic [STATUS_W-1:0] o_tx_status;
   logic o_irq;
@@ -88,6 +89,7 @@ module bfec_regs_reset_tb;
       .i_ro_hdr_status(i_ro_hdr_status),
       .i_tx_ev_len_err(i_tx_ev_len_err),
       .o_rx_cfg(o_rx_cfg),
+      .o_rx_en_nxt(o_rx_en_nxt),
       .o_tx_en(o_tx_en),
       .o_tx_status(o_tx_status),
       .o_irq(o_irq)
@@ -107,13 +109,14 @@ module bfec_regs_reset_tb;
       $isunknown(o_tx_en),
       $isunknown(o_tx_status),
       $isunknown(o_irq),
-      1'b0
+      $isunknown(o_rx_en_nxt)
     };
     checks++;
     if (unknown != '0) begin
       errors++;
-      $error("%s: unknown outputs (pready pslverr prdata rx_cfg tx_en tx_status irq) = %b at %t",
-             phase, unknown[7:1], $realtime);
+      $error(
+          "%s: unknown outputs (pready pslverr prdata rx_cfg tx_en tx_status irq rx_en_nxt) = %b at %t",
+          phase, unknown[7:1], $realtime);
     end
   endtask
 

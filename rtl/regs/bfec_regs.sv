@@ -53,6 +53,7 @@ module bfec_regs
     input logic i_tx_ev_len_err,
 
     output rx_cfg_t                o_rx_cfg,
+    output logic                   o_rx_en_nxt,  // RX_EN in the next cycle
     output logic                   o_tx_en,
     output logic    [STATUS_W-1:0] o_tx_status,
     output logic                   o_irq
@@ -210,10 +211,23 @@ module bfec_regs
   assign o_rx_cfg.n_loss = cfg_r[CFG_FR][FR_CFG_N_LOSS_LSB+:FR_COUNT_W];
   assign o_rx_cfg.rel_thresh = cfg_r[CFG_REL][REL_CFG_THRESH_LSB+:REL_THRESH_W];
   assign o_rx_cfg.n_burst = cfg_r[CFG_REL][REL_CFG_N_BURST_LSB+:UNSAT_W];
+  assign o_rx_en_nxt = i_rst_n ? cfg_nxt[CFG_CTRL][CTRL_RX_EN_LSB] : REG_CTRL_RESET[CTRL_RX_EN_LSB];
   assign o_tx_en = cfg_r[CFG_CTRL][CTRL_TX_EN_LSB];
   assign o_tx_status = cfg_r[CFG_TX][TX_STATUS_STATUS_LSB+:STATUS_W];
 
   // EVENT INPUTS
+  // The paths reset from a registered copy of i_rst_n and so run for one cycle after it
+  // falls. The input registers stay in reset for that extra cycle to avoid counting what the
+  // paths report from it after a reset of a single cycle.
+  logic rst_n_d_r;
+  logic event_rst_n;
+
+  always_ff @(posedge i_clk) begin
+    rst_n_d_r <= i_rst_n;
+  end
+
+  assign event_rst_n = i_rst_n && rst_n_d_r;
+
   logic                    locked_r;
   logic                    inverted_r;
   logic                    ev_lock_r;
@@ -236,7 +250,7 @@ module bfec_regs
   logic                    tx_len_err_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!event_rst_n) begin
       locked_r       <= 1'b0;
       inverted_r     <= 1'b0;
       ev_lock_r      <= 1'b0;

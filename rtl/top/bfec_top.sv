@@ -46,16 +46,48 @@ module bfec_top
 
   // CONFIGURATION
   rx_cfg_t                rx_cfg;
-  logic                   rx_rst_n;
+  logic                   rx_en_nxt;
   logic                   tx_en;
   logic    [STATUS_W-1:0] tx_status;
   logic                   tx_ev_frame;
   logic                   tx_ev_len_short;
   logic                   tx_ev_len_long;
 
-  // The receive path leaves reset in the first cycle with i_rst_n high, so a word in that
-  // cycle is taken. RX_EN acts from the cycle after the register write.
-  assign rx_rst_n = i_rst_n && rx_cfg.rx_en;
+  // RESET
+  // The receive units take registered copies of their reset, one per unit so that each tree
+  // starts at its own flop. The LLR port still accepts a word in exactly the cycles with
+  // i_rst_n high and RX_EN set, because the word waits one cycle in the input register and
+  // meets the framer in the cycle its reset has caught up.
+  localparam int unsigned RX_FRAMER = 0;
+  localparam int unsigned RX_LDPC = 1;
+  localparam int unsigned RX_HANDOFF = 2;
+  localparam int unsigned RX_WINDOW = 3;
+  localparam int unsigned RX_OUTER = 4;
+  localparam int unsigned RX_UNITS = 5;
+
+  logic rx_run;  // the LLR port accepts a word
+  (* keep *) logic [RX_UNITS-1:0] rx_rst_n_r;
+  (* keep *) logic out_rst_n_r;
+  (* keep *) logic out_rx_en_r;
+
+  assign rx_run = i_rst_n && rx_cfg.rx_en;
+
+  // The output stage follows RX_EN from the register's next value, so it closes an open packet
+  // in the same cycle as the register reads 0, and only i_rst_n reaches it a cycle late.
+  always_ff @(posedge i_clk) begin
+    rx_rst_n_r  <= {RX_UNITS{rx_run}};
+    out_rst_n_r <= i_rst_n;
+    out_rx_en_r <= rx_en_nxt;
+  end
+
+  // LLR INPUT REGISTER
+  logic             llr_valid_r;
+  llr_t [LANES-1:0] llr_r;
+
+  always_ff @(posedge i_clk) begin
+    llr_valid_r <= rx_run && i_llr_valid;
+    if (i_llr_valid) llr_r <= i_llr;
+  end
 
   // FRAMER
   logic fr_valid;
@@ -70,10 +102,10 @@ module bfec_top
 
   bfec_framer u_framer (
       .i_clk(i_clk),
-      .i_rst_n(rx_rst_n),
+      .i_rst_n(rx_rst_n_r[RX_FRAMER]),
       .i_cfg(rx_cfg),
-      .i_valid(i_llr_valid),
-      .i_llr(i_llr),
+      .i_valid(llr_valid_r),
+      .i_llr(llr_r),
       .o_valid(fr_valid),
       .o_tag(fr_tag),
       .o_eos(fr_eos),
@@ -93,7 +125,7 @@ module bfec_top
 
   bfec_ldpc_dec u_ldpc_dec (
       .i_clk(i_clk),
-      .i_rst_n(rx_rst_n),
+      .i_rst_n(rx_rst_n_r[RX_LDPC]),
       .i_valid(fr_valid),
       .i_tag(fr_tag),
       .i_eos(fr_eos),
@@ -119,7 +151,7 @@ module bfec_top
 
   bfec_handoff u_handoff (
       .i_clk(i_clk),
-      .i_rst_n(rx_rst_n),
+      .i_rst_n(rx_rst_n_r[RX_HANDOFF]),
       .i_cfg(rx_cfg),
       .i_valid(ld_valid),
       .i_tag(ld_tag),
@@ -149,7 +181,7 @@ module bfec_top
 
   bfec_sc_window u_sc_window (
       .i_clk(i_clk),
-      .i_rst_n(rx_rst_n),
+      .i_rst_n(rx_rst_n_r[RX_WINDOW]),
       .i_blk_start(ho_blk_start),
       .i_blk_info(ho_blk_info),
       .i_blk_done(ho_blk_done),
@@ -175,7 +207,7 @@ module bfec_top
 
   bfec_outer_dec u_outer_dec (
       .i_clk(i_clk),
-      .i_rst_n(rx_rst_n),
+      .i_rst_n(rx_rst_n_r[RX_OUTER]),
       .i_valid(sw_drain_valid),
       .i_drain(sw_drain),
       .o_res_valid(od_res_valid),
@@ -193,17 +225,24 @@ module bfec_top
   logic [STATUS_W-1:0] ro_hdr_status;
 
   // The output stage keeps the global reset so that a packet already started when the
-  // receive path is disabled can close with a flagged tlast beat.
+  // receive path is disabled can close with a flagged tlast beat. Its handshake is closed in
+  // the cycle its reset is applied.
+  logic rx_tvalid;
+  logic rx_tready;
+
+  assign o_rx_tvalid = rx_tvalid && out_rst_n_r;
+  assign rx_tready   = i_rx_tready && out_rst_n_r;
+
   bfec_rx_out u_rx_out (
       .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .i_rx_en(rx_rst_n),
+      .i_rst_n(out_rst_n_r),
+      .i_rx_en(out_rx_en_r),
       .i_drain_valid(sw_drain_valid),
       .i_drain(sw_drain),
       .i_res_valid(od_res_valid),
       .i_res(od_res),
-      .o_tvalid(o_rx_tvalid),
-      .i_tready(i_rx_tready),
+      .o_tvalid(rx_tvalid),
+      .i_tready(rx_tready),
       .o_tdata(o_rx_tdata),
       .o_tkeep(o_rx_tkeep),
       .o_tlast(o_rx_tlast),
@@ -253,6 +292,7 @@ module bfec_top
       .i_ro_hdr_status(ro_hdr_status),
       .i_tx_ev_len_err(tx_ev_len_short || tx_ev_len_long),
       .o_rx_cfg(rx_cfg),
+      .o_rx_en_nxt(rx_en_nxt),
       .o_tx_en(tx_en),
       .o_tx_status(tx_status),
       .o_irq(o_irq)
@@ -282,6 +322,15 @@ module bfec_top
   a_llr_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_llr_valid))
   else $error("LLR valid unknown");
+  a_rx_resets_in_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rx_rst_n_r == '0 || rx_rst_n_r == '1)
+  else $error("receive unit resets out of step");
+  a_llr_not_in_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) llr_valid_r |-> rx_rst_n_r[RX_FRAMER])
+  else $error("LLR word presented to the framer in reset");
+  a_rx_closed_in_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !out_rst_n_r |-> !o_rx_tvalid && !rx_tready)
+  else $error("AXI handshake open while the output stage is in reset");
   a_rx_tvalid_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_rx_tvalid))
   else $error("RX tvalid unknown");

@@ -32,10 +32,9 @@ module bfec_tx
   localparam int unsigned BUF_DEPTH = 8;
 
   // PATH RESET
-  // Clearing i_tx_en holds the whole path in reset from the next cycle. i_rst_n also acts at
-  // once, so the units are in reset from the first cycle even though tx_rst_n_r starts
-  // unknown. The handshakes are gated by the raw inputs so that nothing is accepted in the
-  // cycle a reset is first seen.
+  // The units take the registered reset only, so i_rst_n reaches them a cycle late and
+  // clearing i_tx_en acts from the next cycle as before. The handshakes are also gated by the
+  // raw inputs so that nothing is accepted in the cycle a reset is first seen.
   logic tx_rst_n_r;
   logic path_rst_n;
   logic live;
@@ -44,8 +43,8 @@ module bfec_tx
     tx_rst_n_r <= i_rst_n && i_tx_en;
   end
 
-  assign path_rst_n = i_rst_n && tx_rst_n_r;
-  assign live = path_rst_n && i_tx_en;
+  assign path_rst_n = tx_rst_n_r;
+  assign live = path_rst_n && i_rst_n && i_tx_en;
 
   // FRAME BUILDER
   logic       line_pop;

@@ -230,6 +230,7 @@ module tb_regs;
   logic pslverr;
   ev_t ev = '0;
   rx_cfg_t rx_cfg;
+  logic rx_en_nxt;
   logic tx_en;
   logic [7:0] tx_status;
   logic irq;
@@ -270,6 +271,7 @@ module tb_regs;
       .i_ro_hdr_status(ev.hdr_status),
       .i_tx_ev_len_err(ev.tx_len),
       .o_rx_cfg(rx_cfg),
+      .o_rx_en_nxt(rx_en_nxt),
       .o_tx_en(tx_en),
       .o_tx_status(tx_status),
       .o_irq(irq)
@@ -319,6 +321,7 @@ module tb_regs;
   int cov_reset_wait;
   int cov_errors;
   bit rst_prev = 1'b0;
+  logic rx_en_nxt_d;  // the DUT's forecast of RX_EN for the cycle that follows
   bit ready_prev_rst = 1'b0;
 
   function automatic void model_reset();
@@ -358,6 +361,7 @@ module tb_regs;
     end
     check(irq === (enabled != 0), $sformatf("o_irq %b, status and enable 0x%08h", irq, enabled));
     check(rx_cfg.rx_en === m_reg[R_CTRL][0], "rx_en");
+    check(rx_en_nxt_d === m_reg[R_CTRL][0], "rx_en_nxt a cycle earlier");
     check(tx_en === m_reg[R_CTRL][1], "tx_en");
     check(rx_cfg.fr_thresh === m_reg[R_FR_CFG][6:0], "fr_thresh");
     check(rx_cfg.n_lock === m_reg[R_FR_CFG][10:8], "n_lock");
@@ -382,6 +386,7 @@ module tb_regs;
     bit [31:0] base_acc;
     int base_frames;
     bit [31:0] total;
+    ev_t ev_in;
 
     // writes to RW registers
     for (int r = 0; r < NREGS; r++) begin
@@ -440,9 +445,11 @@ module tb_regs;
     next[R_IRQ_STATUS] = (m_reg[R_IRQ_STATUS] & ~irq_clear) | 32'(irq_set);
     sat_pending = sat_next;
 
-    // status follows the inputs of this cycle
-    next[R_RX_STATE] = {30'h0, ev.inverted, ev.locked};
-    next[R_RX_HEADER] = {8'h0, ev.hdr_status, ev.mfc};
+    // Status follows the inputs of this cycle. The inputs of the first cycle after a reset are
+    // dropped, because the paths behind them run one cycle into every reset.
+    ev_in = rst_prev ? ev : '0;
+    next[R_RX_STATE] = {30'h0, ev_in.inverted, ev_in.locked};
+    next[R_RX_HEADER] = {8'h0, ev_in.hdr_status, ev_in.mfc};
 
     // bus capture reads the registers as they stand in this cycle
     if (capture) begin
@@ -457,7 +464,7 @@ module tb_regs;
 
     m_reg   = next;
     ev_d2   = ev_d1;
-    ev_d1   = ev;
+    ev_d1   = ev_in;
   endfunction
 
   always @(posedge clk) begin
@@ -471,6 +478,7 @@ module tb_regs;
       model_step();
     end
     rst_prev = rst_n;
+    rx_en_nxt_d = rx_en_nxt;
     cycle++;
     if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d cycles", cycle);
   end
