@@ -8,7 +8,8 @@ set_clock_uncertainty -hold 10 [get_clocks core_clk]
 # PORT BUDGETS
 # Neighbouring blocks launch and capture on the same clock, and each side keeps 40% of the
 # period. The minimum delay is a small hold margin against a neighbour's clock-to-output.
-# The synchronous reset is registered before it fans out, so it is budgeted like data.
+# The paths take registered copies of the synchronous reset, and only the register file and
+# a few port gates see i_rst_n itself, so it is budgeted like data.
 set data_inputs [all_inputs -no_clocks]
 set data_outputs [all_outputs]
 
