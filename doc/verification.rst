@@ -111,10 +111,14 @@ Reset is driven by the per-cycle process, and every case drives its first LLR wo
 
 Clearing ``RX_EN`` is a ``CTRL`` write whose completion the master passes to the stimulus in its access phase. From the cycle in which the new value applies, the sink accepts only the beat that was already offered and one closing beat (``tlast`` and ``tuser`` set, ``tkeep`` all ones, zero data), words are no longer given to the model, and frames still in the receive path are marked lost. Setting ``RX_EN`` again is timed so that the word in the first cycle it applies carries the start of a frame. A new model instance takes the words from there on, and the framer walk restarts the hunt at that frame.
 
+The reset cases drive decoy words in the cycles whose word the port must drop: every cycle with ``i_rst_n`` low, and the cycles before ``RX_EN`` applies again, the access phase of its write included. A decoy is valid and holds the alignment word at lane 0 on a noise-free zero background. A decoy that the design took would start a hunt ahead of the real stream, miss 256 words later and delay the lock by one frame. The case therefore checks the lock frame against the word of the first cycle after the reset, which must be taken, and checks that the last decoy went in the cycle before.
+
+In the transmit cases ``o_tx_tready`` and ``o_line_valid`` must be low in every cycle unless ``TX_EN`` was set in that cycle and in the one before, so they can rise two cycles after the access phase of the write that sets it at the earliest.
+
 Watchdog, reset and latency
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A run fails when no beat is accepted for a set number of cycles (8,000 by default, more where the test stops the input for long). The design starts from a random state of every flop below ``bfec_top``, and reset is held for 8 cycles. Assertions are on. Besides the handshake assertions of the sink, four concurrent assertions watch the register port and reset:
+A run fails when no beat is accepted for a set number of cycles (8,000 by default, more where the test stops the input for long). The design starts from a random state of every flop below ``bfec_top``, except in ``x-start``, which runs in four states with every flop and RAM word unknown. Reset is held for 8 cycles. Assertions are on. Besides the handshake assertions of the sink, four concurrent assertions watch the register port and reset:
 
 - ``PREADY`` is high exactly in the cycle after a setup phase, with ``i_rst_n`` high in both cycles,
 - ``PRDATA`` and ``PSLVERR`` are known whenever ``PREADY`` is high,
@@ -210,11 +214,14 @@ Each case is a make target ``test-top-<case>``. The long throughput runs use ``T
      - 10 frames. Every register read back to back from the first cycle after reset, accesses under traffic, then a read whose access phase is the first cycle after a second reset
      - reset values with no wait state, a read right after a write sees it, byte strobes, refused accesses (unmapped, misaligned, read-only) with ``PSLVERR``, zero data and no effect, write-one-to-clear, ``CNT_FRAME_OUT`` in mid-packet before and after a clear, one wait state over the end of reset
    * - ``rx-disable``
-     - 18 frames, ``tready`` low one cycle in eight. ``RX_EN`` cleared in frame 10 in the middle of an output packet with a beat waiting, and set again so that the word holding the start of frame 12 goes in the first cycle it applies
-     - the waiting beat and one closing beat, then nothing until relock, ``RX_STATE`` clear meanwhile, lock on frame 13, every frame after relock correct
+     - 18 frames, ``tready`` low one cycle in eight. ``RX_EN`` cleared in frame 10 in the middle of an output packet with a beat waiting, and set again so that the word holding the start of frame 12 and its whole alignment word goes in the first cycle it applies, with decoys in the cycles before
+     - the waiting beat and one closing beat, then nothing until relock, ``RX_STATE`` clear meanwhile, lock on frame 13, so that word was taken and no decoy was, every frame after relock correct
    * - ``reset-midtraffic``
-     - 12 frames, ``i_rst_n`` low for 8 cycles in the middle of an output packet, then a new stream with frame 0 at lane 0 of the word in the first cycle after reset
-     - frames out before the reset correct, registers at their reset values in the first cycle after it, lock on frame 1 of the new stream, every frame from there on correct
+     - 12 frames, ``i_rst_n`` low for 8 cycles in the middle of an output packet with decoys in every reset cycle, then a new stream with frame 0 at lane 0 of the word in the first cycle after reset
+     - frames out before the reset correct, ``o_rx_tvalid`` low from the cycle after the first reset cycle up to the first cycle after reset, registers (``RX_STATE`` included) at their reset values in a read set up in the first cycle after it, lock on frame 1 of the new stream, every frame from there on correct
+   * - ``reset-one-cycle``
+     - as ``reset-midtraffic`` with ``i_rst_n`` low for a single cycle
+     - as ``reset-midtraffic``
    * - ``irq-loss``
      - 14 frames, loss of signal over exactly frames 5 to 8, ``IRQ_ENABLE.LOSS`` set
      - ``o_irq`` low until the missed alignment word of frame 8 and high within 64 cycles of it, then cleared in the cycle after a write of 1 with the byte strobe and not by other writes. Relock on frame 10 sets ``LOCK``, which raises ``o_irq`` only once enabled. At every ``IRQ_STATUS`` read ``o_irq`` equals the enabled status bits
@@ -233,6 +240,9 @@ Each case is a make target ``test-top-<case>``. The long throughput runs use ``T
    * - ``tx-align-like``
      - ``align-like`` through the transmit path, the receiver starting at word 10 of frame 0
      - lock on frame 3 after the false hunt, every frame correct
+   * - ``x-start``
+     - 6 frames, every flop and RAM word of the design starting unknown
+     - the control outputs unknown before the first clock edge, and ``o_rx_tvalid``, ``o_rx_tlast``, ``o_rx_tuser``, ``o_tx_tready``, ``o_line_valid``, ``PREADY``, ``PSLVERR`` and ``o_irq`` known in every cycle after reset, every frame from lock on correct
 
 The design-review findings are covered as follows: 1 by ``full-rate``, ``bp-full`` and ``bp-937``, 2 by ``los-midframe`` and ``outer-burst``, 3 by ``circulant-bursts``, 4 by ``align-like`` and ``tx-align-like``, 5 by ``pass-budget``, 6 by ``los-relock``, 7 by the latency check of ``full-rate``, 8 by ``tx-restart`` and ``tx-cut``, 11 by ``crossing-decodes`` and 12 by ``gap-invariance`` and the AWGN runs of ``counters``.
 

@@ -107,6 +107,11 @@ module bfec_tb;
   int unsigned own_errors = 0;
   longint unsigned own_checks = 0;
   longint unsigned signature[$];  // payload hash and flag of every output frame of a run
+  longint last_decoy_cycle = -1;
+  bit known_check = 0;  // control outputs must be known in every cycle out of reset
+  bit unknown_at_start = 0;  // and were unknown before the first clock edge
+  longint unsigned known_cycles = 0;
+  int unsigned unknown_cycles = 0;
 
   // PER CYCLE: reset, drive a word, take a beat, watch for progress
   always @(posedge clk) begin
@@ -154,13 +159,19 @@ module bfec_tb;
         llr_word  <= word;
         if (ended >= 0) source.frames[ended].last_input_cycle = cycle + 1;
         if (aligned >= 0) source.frames[aligned].aw_cycle = cycle + 1;
+      end else if (cfg.decoys && driver.paused()) begin
+        llr_valid <= 1'b1;
+        llr_word  <= decoy_word();
+        last_decoy_cycle = cycle + 1;
       end else begin
         llr_valid <= 1'b0;
         driver.gaps++;
       end
       rx_tready <= sink.ready_next(cycle + 1);
     end else begin
-      llr_valid <= 1'b0;
+      llr_valid <= running && cfg.decoys;
+      llr_word  <= decoy_word();
+      if (running && cfg.decoys) last_decoy_cycle = cycle + 1;
       rx_tready <= 1'b0;
     end
 
@@ -863,6 +874,8 @@ module bfec_tb;
   // RX_EN cleared in an output packet, with a beat waiting for tready, and set again with the
   // word that carries the first LLR of frame rx_on_frame in the first cycle it applies.
   task automatic test_rx_disable(tb_cfg first);
+    longint on_cycle;
+    int relock;
     start_pass(first);
     while (!watchdog_fired && !(driver.current != null && driver.current.index ==
                                 cfg.rx_off_frame && driver.pos >= 64 * LANES &&
@@ -878,24 +891,44 @@ module bfec_tb;
     reg_expect(REG_RX_STATE, '0, "receive path disabled");
     while (!watchdog_fired && !driver.paused()) @(negedge clk);
     reg_write(REG_CTRL, CTRL_RX_EN, 4'hf, APB_RX_ON);
+    on_cycle = cycle + 2;
     $display("[%0d] %s: RX_EN set, from cycle %0d on, whose word holds the start of frame %0d",
-             cycle, cfg.name, cycle + 2, cfg.rx_on_frame);
+             cycle, cfg.name, on_cycle, cfg.rx_on_frame);
     run_to_end();
     check(sink.closed == 1, $sformatf("%0d packets closed early, 1 expected", sink.closed));
+    check(source.frames[cfg.rx_on_frame].aw_cycle == on_cycle, $sformatf(
+          "the alignment word of frame %0d went in in cycle %0d, RX_EN applies from cycle %0d",
+          cfg.rx_on_frame,
+          source.frames[cfg.rx_on_frame].aw_cycle,
+          on_cycle
+          ));
+    check(last_decoy_cycle == on_cycle - 1, $sformatf(
+          "last decoy word in cycle %0d, RX_EN applies from cycle %0d", last_decoy_cycle, on_cycle
+          ));
+    relock = first_out_from(cfg.rx_on_frame);
+    check(relock == int'(cfg.rx_on_frame + N_LOCK_DEF - 1), $sformatf(
+          "first frame out after RX_EN was set is %0d, the word of cycle %0d gives lock on %0d",
+          relock,
+          on_cycle,
+          cfg.rx_on_frame + N_LOCK_DEF - 1
+          ));
     end_pass();
   endtask
 
-  // A global reset in an output packet, and a new stream from the first cycle after it.
-  task automatic test_reset_midtraffic(tb_cfg first);
+  // A global reset in an output packet, and a new stream whose first alignment word goes in
+  // at lane 0 in the first cycle after it, while the reset cycles carry decoy words.
+  task automatic test_reset_midtraffic(tb_cfg first, int unsigned reset_cycles);
     tb_apb_req reqs[$];
+    int relock;
     start_pass(first);
     wait_frames_out(2);
     while (!watchdog_fired && !(sink.beat_count >= 60 && sink.beat_count <= 180 &&
                                 driver.pos >= 100 * LANES))
       @(negedge clk);
-    reset_left = RESET_CYCLES;
-    $display("[%0d] %s: reset in beat %0d of an output packet and word %0d of frame %0d", cycle,
-             cfg.name, sink.beat_count, driver.pos / LANES, driver.current.index);
+    reset_left = reset_cycles;
+    $display(
+        "[%0d] %s: reset of %0d cycles in beat %0d of an output packet and word %0d of frame %0d",
+        cycle, cfg.name, reset_cycles, sink.beat_count, driver.pos / LANES, driver.current.index);
 
     // the old stream's last cycle has been sampled by now
     @(negedge clk);
@@ -907,6 +940,7 @@ module bfec_tb;
     reqs.push_back(apb_req(0, REG_CNT_FRAME_OUT, '0, '0));
     reqs.push_back(apb_req(0, REG_CNT_LOCK, '0, '0));
     reqs.push_back(apb_req(0, REG_IRQ_STATUS, '0, '0));
+    reqs.push_back(apb_req(0, REG_RX_STATE, '0, '0));
     foreach (reqs[i]) apb_post(reqs[i]);
     do @(negedge clk); while (reset_left > 0 || rst_n !== 1'b1);
     announce();
@@ -918,12 +952,27 @@ module bfec_tb;
     check(reqs[1].rdata === '0, $sformatf("CNT_FRAME_OUT reads %0d after reset", reqs[1].rdata));
     check(reqs[2].rdata === '0, $sformatf("CNT_LOCK reads %0d after reset", reqs[2].rdata));
     check(reqs[3].rdata === '0, $sformatf("IRQ_STATUS reads %h after reset", reqs[3].rdata));
+    check(reqs[4].rdata === '0, $sformatf("RX_STATE reads %h after reset", reqs[4].rdata));
     check(source.frames[0].aw_cycle == reset_release_cycle, $sformatf(
           "the new stream's first word went in cycle %0d, reset ended before cycle %0d",
           source.frames[0].aw_cycle,
           reset_release_cycle
           ));
+    check(last_decoy_cycle == reset_release_cycle - 1, $sformatf(
+          "last decoy word in cycle %0d, reset ended before cycle %0d",
+          last_decoy_cycle,
+          reset_release_cycle
+          ));
     run_to_end();
+
+    // no decoy was taken, so the word of the first cycle after reset starts the hunt
+    relock = first_out_from(0);
+    check(relock == int'(N_LOCK_DEF - 1), $sformatf(
+          "first frame out after reset is %0d, the word of cycle %0d gives lock on %0d",
+          relock,
+          reset_release_cycle,
+          N_LOCK_DEF - 1
+          ));
     end_pass();
   endtask
 
@@ -949,6 +998,12 @@ module bfec_tb;
     check(req.irq_at_setup === |(status & enable), $sformatf(
           "o_irq %b with IRQ_STATUS %h and IRQ_ENABLE %h", req.irq_at_setup, status, enable));
   endtask
+
+  function automatic int first_out_from(int unsigned frame);
+    for (int unsigned k = frame; k < source.frames.size(); k++)
+    if (source.frames[k].released) return int'(k);
+    return -1;
+  endfunction
 
   task automatic wait_aw(int unsigned frame, int unsigned margin);
     while (!watchdog_fired && !(source.frames.size() > frame && source.frames[frame].aw_cycle >= 0 &&
@@ -1096,10 +1151,19 @@ module bfec_tb;
       "counters": test_counters(first);
       "apb-access": test_apb_access(first);
       "rx-disable": test_rx_disable(first);
-      "reset-midtraffic": test_reset_midtraffic(first);
+      "reset-midtraffic": test_reset_midtraffic(first, RESET_CYCLES);
+      "reset-one-cycle": test_reset_midtraffic(first, 1);
       "irq-loss": test_irq_loss(first);
       "loopback", "loopback-awgn", "tx-align-like": test_loopback(first);
       "tx-restart", "tx-cut": test_tx_restart(first);
+      "x-start": begin
+        known_check = 1;
+        run_pass(first);
+        $display("%s: control outputs checked in %0d cycles out of reset, unknown in %0d", name,
+                 known_cycles, unknown_cycles);
+        check(unknown_at_start,
+              "x-start: the control outputs were known before the first clock edge");
+      end
       default: run_pass(first);
     endcase
 
@@ -1113,10 +1177,42 @@ module bfec_tb;
     $finish;
   end
 
+  // KNOWN CONTROL OUTPUTS
+  initial begin
+    #(CLK_PERIOD / 4);
+    unknown_at_start = $isunknown({rx_tvalid, tx_tready, line_valid, pready, irq});
+  end
+
+  always @(posedge clk) begin
+    logic [7:0] control;
+    if (known_check && rst_n === 1'b1) begin
+      control = {rx_tvalid, rx_tlast, rx_tuser, tx_tready, line_valid, pready, pslverr, irq};
+      known_cycles++;
+      own_checks++;
+      if ($isunknown(control)) begin
+        unknown_cycles++;
+        own_errors++;
+        if (unknown_cycles <= 8)
+          $error(
+              "%0d cycles after reset: o_rx_tvalid %b, o_rx_tlast %b, o_rx_tuser %b, o_tx_tready %b, o_line_valid %b, o_pready %b, o_pslverr %b, o_irq %b",
+              known_cycles,
+              control[7],
+              control[6],
+              control[5],
+              control[4],
+              control[3],
+              control[2],
+              control[1],
+              control[0]
+          );
+      end
+    end
+  end
+
   // ASSERTIONS
   a_rx_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !running)
-    rx_tvalid && !rx_tready |=> rx_tvalid && $stable(
+    rst_n && rx_tvalid && !rx_tready |=> rx_tvalid && $stable(
       rx_tdata
   ) && $stable(
       rx_tkeep

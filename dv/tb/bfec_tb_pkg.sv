@@ -468,6 +468,8 @@ package bfec_tb_pkg;
     int unsigned line_ready_permille;
     int unsigned tx_restart_frame;  // TX_EN cleared and set again ahead of this frame (0: never)
     bit tx_cut;  // and cleared in the middle of the previous frame's packet
+    bit decoys;  // words driven while the receive path is in reset carry an alignment word
+    int unsigned tx_beats[int unsigned];  // packet length of a frame sent short or long
 
     function new(string name);
       this.name = name;
@@ -498,6 +500,7 @@ package bfec_tb_pkg;
       line_ready_permille = 1000;
       tx_restart_frame = 0;
       tx_cut = 0;
+      decoys = 0;
     endfunction
 
     function void add(imp_e kind, int unsigned frame, longint unsigned pos, longint unsigned count,
@@ -505,6 +508,10 @@ package bfec_tb_pkg;
       tb_impairment imp;
       imp = new(kind, longint'(frame) * FRAME_LLRS + pos, count, recoverable, label);
       imps.push_back(imp);
+    endfunction
+
+    function int unsigned packet_beats(int unsigned index);
+      return tx_beats.exists(index) ? tx_beats[index] : BEATS_PER_FRAME;
     endfunction
 
     function tb_impairment add_list(imp_e kind, int unsigned frame, int unsigned codeword,
@@ -775,6 +782,8 @@ package bfec_tb_pkg;
       frame.expected = locked_on[tx_next];
       frame.flag_ok  = flag_ok[tx_next];
       fill_payload(tx_next);
+      for (int unsigned n = cfg.packet_beats(tx_next) * AXIS_W; n < PAYLOAD_BITS; n++)
+      payload[n] = 0;
       prev = block;
       bfec_tx_frame(int'(frame.mfc), int'(cfg.status), int'(frame.start), payload, block, line);
       if (tx_next > 0 && !frame.start) check_staircase(prev);
@@ -1054,16 +1063,19 @@ package bfec_tb_pkg;
       hold_from = source.limit;
     endfunction
 
-    // TX_EN clear in the cycle, going by when each write applies
+    // The port is closed unless TX_EN is set in the cycle and in the one before, going by
+    // when each write applies.
     function bit in_reset(longint cycle);
-      if (enable_cycle < 0 || cycle < enable_cycle) return 1;
+      if (enable_cycle < 0 || cycle <= enable_cycle) return 1;
       return disable_cycle > enable_cycle && cycle >= disable_cycle;
     endfunction
 
+    // A short packet is padded with zero payload, and the beats of a long one past beat 238
+    // carry a filler pattern that must be dropped.
     function void load_beat();
-      tdata = packet.beats[beat];
-      tlast = (beat == BEATS_PER_FRAME - 1);
-      tkeep = tlast ? LAST_KEEP : '1;
+      tdata = (beat < BEATS_PER_FRAME) ? packet.beats[beat] : {(AXIS_W / 32) {32'hdead_beef}};
+      tlast = (beat == cfg.packet_beats(packet.index) - 1);
+      tkeep = (tlast && beat == BEATS_PER_FRAME - 1) ? LAST_KEEP : '1;
     endfunction
 
     // One clock edge: the transfers of the closing cycle, then the inputs of the next one.
@@ -1087,7 +1099,7 @@ package bfec_tb_pkg;
       if (tvalid && tx_tready) begin
         beats_sent++;
         beat++;
-        if (beat == BEATS_PER_FRAME) packet = null;
+        if (beat == cfg.packet_beats(packet.index)) packet = null;
       end
 
       // line word; one sent in reset is reported above and not taken
@@ -1102,7 +1114,7 @@ package bfec_tb_pkg;
 
       // next cycle: a beat stays offered until taken
       if (!(tvalid && !tx_tready)) begin
-        if (packet != null && beat < BEATS_PER_FRAME) load_beat();
+        if (packet != null && beat < cfg.packet_beats(packet.index)) load_beat();
         else if (source.tx_next < source.limit && source.tx_next < hold_from) begin
           packet = source.prepare_tx();
           beat   = 0;

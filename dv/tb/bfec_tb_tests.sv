@@ -21,6 +21,15 @@ package bfec_tb_tests_pkg;
     return longint'(row) * ROW;
   endfunction
 
+  // An alignment word at lane 0 on a noise-free zero background. Driven in cycles whose word
+  // must be dropped, it would start a hunt ahead of the real stream and delay its lock.
+  function automatic llr_word_t decoy_word();
+    llr_word_t word;
+    foreach (word[lane]) word[lane] = llr_t'(LLR_POS);
+    for (int unsigned i = 0; i < AW_W; i++) if (ALIGN_WORD[i]) word[i] = llr_t'(LLR_NEG);
+    return word;
+  endfunction
+
   function automatic tb_cfg test_config(string name, int unsigned long_frames);
     tb_cfg cfg;
     tb_rand rng;
@@ -250,15 +259,28 @@ package bfec_tb_tests_pkg;
         cfg.ready = READY_ONE_IN_EIGHT;
         cfg.rx_off_frame = 10;
         cfg.rx_on_frame = 12;
+        cfg.decoys = 1;
       end
       "reset-midtraffic": begin
         cfg.seed   = 154;
         cfg.frames = 12;
+        cfg.decoys = 1;
+      end
+      "reset-one-cycle": begin
+        cfg.seed   = 157;
+        cfg.frames = 12;
+        cfg.decoys = 1;
       end
       "irq-loss": begin
         cfg.seed   = 155;
         cfg.frames = 14;
         cfg.add(IMP_LOS, 5, 0, 4 * FRAME, 0, "loss over frames 5 to 8");
+      end
+
+      "x-start": begin
+        // Run without the random initial state, so every flop of the design starts unknown.
+        cfg.seed   = 156;
+        cfg.frames = 6;
       end
 
       // TRANSMIT PATH IN LOOPBACK
@@ -335,6 +357,7 @@ package bfec_tb_tests_pkg;
     cfg.frames = first.frames;
     cfg.start_pos = 0;
     cfg.start_set = 1;
+    cfg.decoys = first.decoys;
     return cfg;
   endfunction
 
