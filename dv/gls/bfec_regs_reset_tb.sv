@@ -45,7 +45,9 @@ module bfec_regs_reset_tb;
   logic [MFC_W-1:0] i_ro_hdr_mfc;
   logic [STATUS_W-1:0] i_ro_hdr_status;
 
-  logic i_tx_ev_len_err;
+  logic i_tx_ev_frame;
+  logic i_tx_ev_len_short;
+  logic i_tx_ev_len_long;
 
   rx_cfg_t o_rx_cfg;
   logic o_rx_en_nxt;
@@ -87,7 +89,9 @@ module bfec_regs_reset_tb;
       .i_ro_ev_mfc_jump(i_ro_ev_mfc_jump),
       .i_ro_hdr_mfc(i_ro_hdr_mfc),
       .i_ro_hdr_status(i_ro_hdr_status),
-      .i_tx_ev_len_err(i_tx_ev_len_err),
+      .i_tx_ev_frame(i_tx_ev_frame),
+      .i_tx_ev_len_short(i_tx_ev_len_short),
+      .i_tx_ev_len_long(i_tx_ev_len_long),
       .o_rx_cfg(o_rx_cfg),
       .o_rx_en_nxt(o_rx_en_nxt),
       .o_tx_en(o_tx_en),
@@ -148,7 +152,9 @@ module bfec_regs_reset_tb;
     i_ro_ev_frame_drop = 1'b0;
     i_ro_ev_chk_fail = 1'b0;
     i_ro_ev_mfc_jump = 1'b0;
-    i_tx_ev_len_err = 1'b0;
+    i_tx_ev_frame = 1'b0;
+    i_tx_ev_len_short = 1'b0;
+    i_tx_ev_len_long = 1'b0;
     i_rst_n = 1'b1;
 
     repeat (IDLE_CYCLES) begin

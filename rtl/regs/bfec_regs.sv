@@ -50,7 +50,9 @@ module bfec_regs
     input logic [    STATUS_W-1:0] i_ro_hdr_status,
 
     // transmit path
-    input logic i_tx_ev_len_err,
+    input logic i_tx_ev_frame,
+    input logic i_tx_ev_len_short,
+    input logic i_tx_ev_len_long,
 
     output rx_cfg_t                o_rx_cfg,
     output logic                   o_rx_en_nxt,  // RX_EN in the next cycle
@@ -95,10 +97,13 @@ module bfec_regs
   };
 
   // COUNTER LIST
-  localparam int unsigned COUNTERS = 16;
+  localparam int unsigned COUNTERS = 19;
   localparam int unsigned INC_W = INNER_CORR_W;
 
   localparam logic [COUNTERS-1:0][REG_ADDR_W-1:0] COUNTER_ADDR = {
+    REG_CNT_TX_LONG_ADDR,
+    REG_CNT_TX_SHORT_ADDR,
+    REG_CNT_TX_FRAME_ADDR,
     REG_CNT_TX_LEN_ERR_ADDR,
     REG_CNT_MFC_JUMP_ADDR,
     REG_CNT_SLIP_ADDR,
@@ -247,7 +252,9 @@ module bfec_regs
   logic                    mfc_jump_r;
   logic [       MFC_W-1:0] hdr_mfc_r;
   logic [    STATUS_W-1:0] hdr_status_r;
-  logic                    tx_len_err_r;
+  logic                    tx_frame_r;
+  logic                    tx_short_r;
+  logic                    tx_long_r;
 
   always_ff @(posedge i_clk) begin
     if (!event_rst_n) begin
@@ -270,7 +277,9 @@ module bfec_regs
       mfc_jump_r     <= 1'b0;
       hdr_mfc_r      <= '0;
       hdr_status_r   <= '0;
-      tx_len_err_r   <= 1'b0;
+      tx_frame_r     <= 1'b0;
+      tx_short_r     <= 1'b0;
+      tx_long_r      <= 1'b0;
     end else begin
       locked_r       <= i_fr_locked;
       inverted_r     <= i_fr_inverted;
@@ -291,7 +300,9 @@ module bfec_regs
       mfc_jump_r     <= i_ro_ev_mfc_jump;
       hdr_mfc_r      <= i_ro_hdr_mfc;
       hdr_status_r   <= i_ro_hdr_status;
-      tx_len_err_r   <= i_tx_ev_len_err;
+      tx_frame_r     <= i_tx_ev_frame;
+      tx_short_r     <= i_tx_ev_len_short;
+      tx_long_r      <= i_tx_ev_len_long;
     end
   end
 
@@ -302,7 +313,10 @@ module bfec_regs
   logic [COUNTERS-1:0]                 cnt_saturated;
 
   assign cnt_inc = {
-    INC_W'(tx_len_err_r),
+    INC_W'(tx_long_r),
+    INC_W'(tx_short_r),
+    INC_W'(tx_frame_r),
+    INC_W'(tx_short_r) + INC_W'(tx_long_r),
     INC_W'(mfc_jump_r),
     INC_W'(ev_slip_r),
     INC_W'(ev_loss_r),
@@ -383,7 +397,7 @@ module bfec_regs
     irq_set[IRQ_STATUS_MFC_JUMP_LSB] = mfc_jump_r;
     irq_set[IRQ_STATUS_OVERLOAD_LSB] = refused_r != '0 || unreplayed_r;
     irq_set[IRQ_STATUS_BER_DONE_LSB] = ber_done;
-    irq_set[IRQ_STATUS_TX_LEN_LSB] = tx_len_err_r;
+    irq_set[IRQ_STATUS_TX_LEN_LSB] = tx_short_r || tx_long_r;
   end
 
   // A source that fires in the cycle of a clearing write leaves its bit set.

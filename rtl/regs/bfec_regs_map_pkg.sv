@@ -267,5 +267,26 @@ package bfec_regs_map_pkg;
   localparam int unsigned CNT_TX_LEN_ERR_COUNT_LSB = 0;
   localparam int unsigned CNT_TX_LEN_ERR_COUNT_W = 32;
 
+  // CNT_TX_FRAME
+  localparam logic [REG_ADDR_W-1:0] REG_CNT_TX_FRAME_ADDR = 12'h100;
+  localparam logic [REG_DATA_W-1:0] REG_CNT_TX_FRAME_RESET = 32'h0000_0000;
+  localparam logic [REG_DATA_W-1:0] REG_CNT_TX_FRAME_WMASK = 32'h0000_0000;
+  localparam int unsigned CNT_TX_FRAME_COUNT_LSB = 0;
+  localparam int unsigned CNT_TX_FRAME_COUNT_W = 32;
+
+  // CNT_TX_SHORT
+  localparam logic [REG_ADDR_W-1:0] REG_CNT_TX_SHORT_ADDR = 12'h104;
+  localparam logic [REG_DATA_W-1:0] REG_CNT_TX_SHORT_RESET = 32'h0000_0000;
+  localparam logic [REG_DATA_W-1:0] REG_CNT_TX_SHORT_WMASK = 32'h0000_0000;
+  localparam int unsigned CNT_TX_SHORT_COUNT_LSB = 0;
+  localparam int unsigned CNT_TX_SHORT_COUNT_W = 32;
+
+  // CNT_TX_LONG
+  localparam logic [REG_ADDR_W-1:0] REG_CNT_TX_LONG_ADDR = 12'h108;
+  localparam logic [REG_DATA_W-1:0] REG_CNT_TX_LONG_RESET = 32'h0000_0000;
+  localparam logic [REG_DATA_W-1:0] REG_CNT_TX_LONG_WMASK = 32'h0000_0000;
+  localparam int unsigned CNT_TX_LONG_COUNT_LSB = 0;
+  localparam int unsigned CNT_TX_LONG_COUNT_W = 32;
+
 endpackage
 // verilator lint_on UNUSEDPARAM

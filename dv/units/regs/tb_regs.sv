@@ -26,7 +26,7 @@ module tb_regs;
   localparam int R_BER_COUNT = 11;
   localparam int R_BER_STATUS = 12;
   localparam int R_CNT = 13;
-  localparam int COUNTERS = 16;
+  localparam int COUNTERS = 19;
   localparam int NREGS = R_CNT + COUNTERS;
 
   // counters in map order
@@ -46,6 +46,9 @@ module tb_regs;
   localparam int C_SLIP = 13;
   localparam int C_MFC_JUMP = 14;
   localparam int C_TX_LEN = 15;
+  localparam int C_TX_FRAME = 16;
+  localparam int C_TX_SHORT = 17;
+  localparam int C_TX_LONG = 18;
 
   // interrupt bits
   localparam int I_LOCK = 0;
@@ -93,7 +96,10 @@ module tb_regs;
         "CNT_LOSS",
         "CNT_SLIP",
         "CNT_MFC_JUMP",
-        "CNT_TX_LEN_ERR"
+        "CNT_TX_LEN_ERR",
+        "CNT_TX_FRAME",
+        "CNT_TX_SHORT",
+        "CNT_TX_LONG"
     };
     map_entry(R_ID, "ID", 12'h000, RO, 32'h4246_4543, MAX);
     map_entry(R_VERSION, "VERSION", 12'h004, RO, 32'h0001_0000, MAX);
@@ -109,7 +115,8 @@ module tb_regs;
     map_entry(R_BER_COUNT, "BER_COUNT", 12'h040, RO, 32'h0, MAX);
     map_entry(R_BER_STATUS, "BER_STATUS", 12'h044, RO, 32'h0, 32'h00FF_010F);
     for (int i = 0; i < COUNTERS; i++) begin
-      map_entry(R_CNT + i, counter_names[i], 12'h080 + 12'(4 * i), CLR, 32'h0, MAX);
+      bit [11:0] addr = (i < C_TX_FRAME) ? 12'h080 + 12'(4 * i) : 12'h100 + 12'(4 * (i - C_TX_FRAME));
+      map_entry(R_CNT + i, counter_names[i], addr, CLR, 32'h0, MAX);
     end
   endfunction
 
@@ -139,7 +146,9 @@ module tb_regs;
     logic        mfc_jump;
     logic [15:0] mfc;
     logic [7:0]  hdr_status;
-    logic        tx_len;
+    logic        tx_frame;
+    logic        tx_short;
+    logic        tx_long;
   } ev_t;
 
   function automatic bit [31:0] ev_count(ev_t e, int c);
@@ -159,7 +168,10 @@ module tb_regs;
       C_LOSS: return 32'(e.loss);
       C_SLIP: return 32'(e.slip);
       C_MFC_JUMP: return 32'(e.mfc_jump);
-      default: return 32'(e.tx_len);
+      C_TX_LEN: return 32'(e.tx_short) + 32'(e.tx_long);
+      C_TX_FRAME: return 32'(e.tx_frame);
+      C_TX_SHORT: return 32'(e.tx_short);
+      default: return 32'(e.tx_long);
     endcase
   endfunction
 
@@ -181,7 +193,14 @@ module tb_regs;
       C_LOSS: e.loss = n[0];
       C_SLIP: e.slip = n[0];
       C_MFC_JUMP: e.mfc_jump = n[0];
-      default: e.tx_len = n[0];
+      C_TX_LEN: begin
+        // the total of the two length events
+        e.tx_short = n >= 1;
+        e.tx_long  = n >= 2;
+      end
+      C_TX_FRAME: e.tx_frame = n[0];
+      C_TX_SHORT: e.tx_short = n[0];
+      default: e.tx_long = n[0];
     endcase
     return e;
   endfunction
@@ -192,6 +211,7 @@ module tb_regs;
       C_FLIPS: return 32'd31;
       C_OUTER: return 32'd127;
       C_VETO, C_REFUSED, C_STALE: return 32'd15;
+      C_TX_LEN: return 32'd2;
       default: return 32'd1;
     endcase
   endfunction
@@ -211,7 +231,7 @@ module tb_regs;
     set[I_CHK_FAIL] = e.chk_fail;
     set[I_MFC_JUMP] = e.mfc_jump;
     set[I_OVERLOAD] = e.refused != 0 || e.unreplayed;
-    set[I_TX_LEN] = e.tx_len;
+    set[I_TX_LEN] = e.tx_short || e.tx_long;
     return set;
   endfunction
 
@@ -269,7 +289,9 @@ module tb_regs;
       .i_ro_ev_mfc_jump(ev.mfc_jump),
       .i_ro_hdr_mfc(ev.mfc),
       .i_ro_hdr_status(ev.hdr_status),
-      .i_tx_ev_len_err(ev.tx_len),
+      .i_tx_ev_frame(ev.tx_frame),
+      .i_tx_ev_len_short(ev.tx_short),
+      .i_tx_ev_len_long(ev.tx_long),
       .o_rx_cfg(rx_cfg),
       .o_rx_en_nxt(rx_en_nxt),
       .o_tx_en(tx_en),
@@ -600,7 +622,10 @@ module tb_regs;
       12: u_dut.g_cnt[12].u_cnt.count_r = value;
       13: u_dut.g_cnt[13].u_cnt.count_r = value;
       14: u_dut.g_cnt[14].u_cnt.count_r = value;
-      default: u_dut.g_cnt[15].u_cnt.count_r = value;
+      15: u_dut.g_cnt[15].u_cnt.count_r = value;
+      16: u_dut.g_cnt[16].u_cnt.count_r = value;
+      17: u_dut.g_cnt[17].u_cnt.count_r = value;
+      default: u_dut.g_cnt[18].u_cnt.count_r = value;
     endcase
     m_reg[R_CNT+c] = value;
   endtask
@@ -779,6 +804,9 @@ module tb_regs;
       bit [31:0] sum = 0;
       int r = R_CNT + c;
 
+      // The length events also count in CNT_TX_LEN_ERR, so the counter starts from a clear.
+      apb_write(reg_addr[r], 0);
+
       // multi-bit counts, one counter at a time, summed by the test
       for (int n = 0; n < 64; n++) begin
         bit [31:0] amount = (n % 4 == 0) ? ev_max(c) : $urandom_range(ev_max(c));
@@ -856,7 +884,10 @@ module tb_regs;
         if ($urandom_range(1)) ev.refused = 4'($urandom_range(15, 1));
         else ev.unreplayed = 1'b1;
       end
-      I_TX_LEN: ev.tx_len = 1'b1;
+      I_TX_LEN: begin
+        if ($urandom_range(1)) ev.tx_short = 1'b1;
+        else ev.tx_long = 1'b1;
+      end
       I_BER_DONE: ev.frame_out = 1'b1;
       default: ;
     endcase

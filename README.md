@@ -18,7 +18,7 @@ Bradawl-FEC is a 400 Gb/s forward-error-correction decoder and framer for a cohe
 - Staircase window of five blocks in 224 macros, ten syndrome-domain BCH(1024,991) decoders, a reliability veto and in-flight tracking of syndrome updates.
 - Outer BCH decoder, row-code consistency check, descrambler and an output buffer that cuts through.
 - Transmit encoder and frame builder, 1,024-bit payload in, 1,152 coded bits out.
-- APB4 register file with configuration, saturating event counters, a pre-FEC BER estimate and interrupts; the software header is `include/bfec_regs.h`.
+- APB4 register file with configuration, saturating event counters of both paths (corrections per stage, uncorrectable, output and dropped frames, lock events and slips, transmitted frames, short and long transmit packets), a pre-FEC BER estimate and interrupts; the software header is `include/bfec_regs.h`.
 
 ## Layout
 
