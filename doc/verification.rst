@@ -100,7 +100,7 @@ Counters are compared once the input has ended and the output has been idle for 
 Transmit side and loopback
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-In the loopback cases an AXI4-Stream master offers each frame's payload to the transmit port as 239 beats, holds every beat until it is taken, and leaves out a beat at a set rate. The first packet is already offered before ``TX_EN`` is set, so a beat taken too early would show. Line words are taken with ``i_line_ready`` high at a set rate. Every 256 line words form a frame, which must equal bit for bit the line that ``bfec_tx_frame`` gives for the same payload, status byte, multiframe counter (0 at each stream start) and stream-start flag. The line frame then goes through the channel and the injector into ``i_llr`` like any other, one frame behind the line.
+In the loopback cases an AXI4-Stream master offers each frame's payload to the transmit port as 239 beats, holds every beat until it is taken, and leaves out a beat at a set rate. A test can send a frame's packet short, and then the frame's payload past its last beat is zero, or long, with filler beats after beat 238 that the transmit path must drop. The first packet is already offered before ``TX_EN`` is set, so a beat taken too early would show. Line words are taken with ``i_line_ready`` high at a set rate. Every 256 line words form a frame, which must equal bit for bit the line that ``bfec_tx_frame`` gives for the same payload, status byte, multiframe counter (0 at each stream start) and stream-start flag. The line frame then goes through the channel and the injector into ``i_llr`` like any other, one frame behind the line.
 
 In every cycle with ``i_rst_n`` low or ``TX_EN`` clear, ``o_tx_tready`` and ``o_line_valid`` must be low, and in the cases without the transmit path they must stay low throughout. When ``TX_EN`` is cleared in the middle of a packet, the source drops that packet and starts the next frame's packet once ``TX_EN`` is set again. The frames not fully sent on the line are then expected never to come out, and the receiver is given only whole line frames, because a frame cut short on the line is a loss of signal to it, which the loss cases cover.
 
@@ -111,7 +111,7 @@ Reset is driven by the per-cycle process, and every case drives its first LLR wo
 
 Clearing ``RX_EN`` is a ``CTRL`` write whose completion the master passes to the stimulus in its access phase. From the cycle in which the new value applies, the sink accepts only the beat that was already offered and one closing beat (``tlast`` and ``tuser`` set, ``tkeep`` all ones, zero data), words are no longer given to the model, and frames still in the receive path are marked lost. Setting ``RX_EN`` again is timed so that the word in the first cycle it applies carries the start of a frame. A new model instance takes the words from there on, and the framer walk restarts the hunt at that frame.
 
-The reset cases drive decoy words in the cycles whose word the port must drop: every cycle with ``i_rst_n`` low, and the cycles before ``RX_EN`` applies again, the access phase of its write included. A decoy is valid and holds the alignment word at lane 0 on a noise-free zero background. A decoy that the design took would start a hunt ahead of the real stream, miss 256 words later and delay the lock by one frame. The case therefore checks the lock frame against the word of the first cycle after the reset, which must be taken, and checks that the last decoy went in the cycle before.
+The reset cases (``rx-disable``, ``reset-midtraffic`` and ``reset-one-cycle``) drive decoy words in the cycles whose word the port must drop: every cycle with ``i_rst_n`` low, and the cycles before ``RX_EN`` applies again, the access phase of its write included. A decoy is valid and holds the alignment word at lane 0 on a noise-free zero background. A decoy that the design took would start a hunt ahead of the real stream, miss 256 words later and delay the lock by one frame. The case therefore checks the lock frame against the word of the first cycle after the reset, which must be taken, and checks that the last decoy went in the cycle before.
 
 In the transmit cases ``o_tx_tready`` and ``o_line_valid`` must be low in every cycle unless ``TX_EN`` was set in that cycle and in the one before, so they can rise two cycles after the access phase of the write that sets it at the earliest.
 
@@ -214,11 +214,11 @@ Each case is a make target ``test-top-<case>``. The long throughput runs use ``T
      - 10 frames. Every register read back to back from the first cycle after reset, accesses under traffic, then a read whose access phase is the first cycle after a second reset
      - reset values with no wait state, a read right after a write sees it, byte strobes, refused accesses (unmapped, misaligned, read-only) with ``PSLVERR``, zero data and no effect, write-one-to-clear, ``CNT_FRAME_OUT`` in mid-packet before and after a clear, one wait state over the end of reset
    * - ``rx-disable``
-     - 18 frames, ``tready`` low one cycle in eight. ``RX_EN`` cleared in frame 10 in the middle of an output packet with a beat waiting, and set again so that the word holding the start of frame 12 and its whole alignment word goes in the first cycle it applies, with decoys in the cycles before
-     - the waiting beat and one closing beat, then nothing until relock, ``RX_STATE`` clear meanwhile, lock on frame 13, so that word was taken and no decoy was, every frame after relock correct
+     - 18 frames, ``tready`` low one cycle in eight. ``RX_EN`` cleared in frame 10 in the middle of an output packet with a beat waiting, and set again so that the word holding the start of frame 12 goes in the first cycle it applies
+     - the waiting beat and one closing beat, then nothing until relock, ``RX_STATE`` clear meanwhile, lock on frame 13, every frame after relock correct
    * - ``reset-midtraffic``
      - 12 frames, ``i_rst_n`` low for 8 cycles in the middle of an output packet with decoys in every reset cycle, then a new stream with frame 0 at lane 0 of the word in the first cycle after reset
-     - frames out before the reset correct, ``o_rx_tvalid`` low from the cycle after the first reset cycle up to the first cycle after reset, registers (``RX_STATE`` included) at their reset values in a read set up in the first cycle after it, lock on frame 1 of the new stream, every frame from there on correct
+     - frames out before the reset correct, ``o_rx_tvalid`` low from the cycle after the first reset cycle up to the first cycle after reset, every register at its reset value in reads back to back from the first cycle after it, lock on frame 1 of the new stream, every frame from there on correct
    * - ``reset-one-cycle``
      - as ``reset-midtraffic`` with ``i_rst_n`` low for a single cycle
      - as ``reset-midtraffic``
@@ -237,6 +237,9 @@ Each case is a make target ``test-top-<case>``. The long throughput runs use ``T
    * - ``tx-cut``
      - 14 frames through the transmit path, ``TX_EN`` cleared at beat 100 or later of frame 6's packet with a line frame part-way out, and set again
      - the frames not fully sent are abandoned, frame 7 opens a new stream (start field set, counter 0) from its first beat, the receiver stays locked, every frame it gets is correct
+   * - ``tx-counters``
+     - 12 frames through the transmit path, payload beats offered 90% of cycles, ``i_line_ready`` high 95%. The packets of frames 3, 4 and 7 are short (1, 238 and 120 beats) and those of frames 6 and 9 long (240 and 300 beats), ``IRQ_ENABLE.TX_LEN`` set
+     - every line frame bit-exact with the model's transmitter for the padded or cut payload, every received frame correct, ``o_irq`` low until the first short packet is offered and high by the end, ``CNT_TX_FRAME`` equal to the line frames taken, ``CNT_TX_SHORT`` and ``CNT_TX_LONG`` equal to the packets sent short and long and ``CNT_TX_LEN_ERR`` to their sum, ``IRQ_STATUS.TX_LEN`` set and cleared by a write of 1, and a clear of ``CNT_TX_SHORT`` leaving the other two
    * - ``tx-align-like``
      - ``align-like`` through the transmit path, the receiver starting at word 10 of frame 0
      - lock on frame 3 after the false hunt, every frame correct

@@ -108,6 +108,8 @@ module bfec_tb;
   longint unsigned own_checks = 0;
   longint unsigned signature[$];  // payload hash and flag of every output frame of a run
   longint last_decoy_cycle = -1;
+  longint rx_on_cycle = -1;  // first cycle with RX_EN set again
+  bit track_corrections = 0;  // the model's corrections are noted frame by frame
   bit known_check = 0;  // control outputs must be known in every cycle out of reset
   bit unknown_at_start = 0;  // and were unknown before the first clock edge
   longint unsigned known_cycles = 0;
@@ -155,6 +157,7 @@ module bfec_tb;
       if (!driver.waiting() && !driver.paused() && driver.valid_next()) begin
         driver.next_word(word, ended, aligned);
         if (feed_model) board.model.push(word);
+        if (feed_model && track_corrections) board.model.note_corrections();
         llr_valid <= 1'b1;
         llr_word  <= word;
         if (ended >= 0) source.frames[ended].last_input_cycle = cycle + 1;
@@ -284,6 +287,7 @@ module bfec_tb;
         sink.receive_off(req.access_cycle + 1);
       end
       APB_RX_ON: begin
+        rx_on_cycle = req.access_cycle + 1;
         sink.receive_on();
         board.restart_model();
         feed_model = 1;
@@ -874,8 +878,6 @@ module bfec_tb;
   // RX_EN cleared in an output packet, with a beat waiting for tready, and set again with the
   // word that carries the first LLR of frame rx_on_frame in the first cycle it applies.
   task automatic test_rx_disable(tb_cfg first);
-    longint on_cycle;
-    int relock;
     start_pass(first);
     while (!watchdog_fired && !(driver.current != null && driver.current.index ==
                                 cfg.rx_off_frame && driver.pos >= 64 * LANES &&
@@ -891,44 +893,32 @@ module bfec_tb;
     reg_expect(REG_RX_STATE, '0, "receive path disabled");
     while (!watchdog_fired && !driver.paused()) @(negedge clk);
     reg_write(REG_CTRL, CTRL_RX_EN, 4'hf, APB_RX_ON);
-    on_cycle = cycle + 2;
     $display("[%0d] %s: RX_EN set, from cycle %0d on, whose word holds the start of frame %0d",
-             cycle, cfg.name, on_cycle, cfg.rx_on_frame);
+             cycle, cfg.name, cycle + 2, cfg.rx_on_frame);
     run_to_end();
+    check_relock(cfg.rx_on_frame, rx_on_cycle, "RX_EN applies");
     check(sink.closed == 1, $sformatf("%0d packets closed early, 1 expected", sink.closed));
-    check(source.frames[cfg.rx_on_frame].aw_cycle == on_cycle, $sformatf(
-          "the alignment word of frame %0d went in in cycle %0d, RX_EN applies from cycle %0d",
-          cfg.rx_on_frame,
-          source.frames[cfg.rx_on_frame].aw_cycle,
-          on_cycle
-          ));
-    check(last_decoy_cycle == on_cycle - 1, $sformatf(
-          "last decoy word in cycle %0d, RX_EN applies from cycle %0d", last_decoy_cycle, on_cycle
-          ));
-    relock = first_out_from(cfg.rx_on_frame);
-    check(relock == int'(cfg.rx_on_frame + N_LOCK_DEF - 1), $sformatf(
-          "first frame out after RX_EN was set is %0d, the word of cycle %0d gives lock on %0d",
-          relock,
-          on_cycle,
-          cfg.rx_on_frame + N_LOCK_DEF - 1
-          ));
     end_pass();
   endtask
 
   // A global reset in an output packet, and a new stream whose first alignment word goes in
   // at lane 0 in the first cycle after it, while the reset cycles carry decoy words.
-  task automatic test_reset_midtraffic(tb_cfg first, int unsigned reset_cycles);
+  task automatic test_reset_midtraffic(tb_cfg first);
     tb_apb_req reqs[$];
-    int relock;
+    logic [11:0] addr;
+    reg_access_e access;
+    logic [31:0] reset_value;
+    logic [31:0] writable;
     start_pass(first);
     wait_frames_out(2);
     while (!watchdog_fired && !(sink.beat_count >= 60 && sink.beat_count <= 180 &&
                                 driver.pos >= 100 * LANES))
       @(negedge clk);
-    reset_left = reset_cycles;
+    reset_left = cfg.reset_cycles;
     $display(
         "[%0d] %s: reset of %0d cycles in beat %0d of an output packet and word %0d of frame %0d",
-        cycle, cfg.name, reset_cycles, sink.beat_count, driver.pos / LANES, driver.current.index);
+        cycle, cfg.name, cfg.reset_cycles, sink.beat_count, driver.pos / LANES,
+        driver.current.index);
 
     // the old stream's last cycle has been sampled by now
     @(negedge clk);
@@ -936,43 +926,24 @@ module bfec_tb;
     close_pass();
 
     new_pass(after_reset_config(first));
-    reqs.push_back(apb_req(0, REG_CTRL, '0, '0));
-    reqs.push_back(apb_req(0, REG_CNT_FRAME_OUT, '0, '0));
-    reqs.push_back(apb_req(0, REG_CNT_LOCK, '0, '0));
-    reqs.push_back(apb_req(0, REG_IRQ_STATUS, '0, '0));
-    reqs.push_back(apb_req(0, REG_RX_STATE, '0, '0));
+    for (int unsigned i = 0; i < REG_COUNT; i++) begin
+      reg_info(i, addr, access, reset_value, writable);
+      reqs.push_back(apb_req(0, addr, '0, '0));
+    end
     foreach (reqs[i]) apb_post(reqs[i]);
     do @(negedge clk); while (reset_left > 0 || rst_n !== 1'b1);
     announce();
     apb_wait(reqs[$]);
-    foreach (reqs[i]) check_response(reqs[i], 0);
     check(reqs[0].setup_cycle == reset_release_cycle,
           "first read not in the first cycle after reset");
-    check(reqs[0].rdata === CTRL_RX_EN, $sformatf("CTRL reads %h after reset", reqs[0].rdata));
-    check(reqs[1].rdata === '0, $sformatf("CNT_FRAME_OUT reads %0d after reset", reqs[1].rdata));
-    check(reqs[2].rdata === '0, $sformatf("CNT_LOCK reads %0d after reset", reqs[2].rdata));
-    check(reqs[3].rdata === '0, $sformatf("IRQ_STATUS reads %h after reset", reqs[3].rdata));
-    check(reqs[4].rdata === '0, $sformatf("RX_STATE reads %h after reset", reqs[4].rdata));
-    check(source.frames[0].aw_cycle == reset_release_cycle, $sformatf(
-          "the new stream's first word went in cycle %0d, reset ended before cycle %0d",
-          source.frames[0].aw_cycle,
-          reset_release_cycle
-          ));
-    check(last_decoy_cycle == reset_release_cycle - 1, $sformatf(
-          "last decoy word in cycle %0d, reset ended before cycle %0d",
-          last_decoy_cycle,
-          reset_release_cycle
-          ));
+    foreach (reqs[i]) begin
+      reg_info(i, addr, access, reset_value, writable);
+      check_response(reqs[i], 0);
+      check(reqs[i].rdata === reset_value, $sformatf(
+            "%s reads %h after reset, reset value %h", reg_name(addr), reqs[i].rdata, reset_value));
+    end
     run_to_end();
-
-    // no decoy was taken, so the word of the first cycle after reset starts the hunt
-    relock = first_out_from(0);
-    check(relock == int'(N_LOCK_DEF - 1), $sformatf(
-          "first frame out after reset is %0d, the word of cycle %0d gives lock on %0d",
-          relock,
-          reset_release_cycle,
-          N_LOCK_DEF - 1
-          ));
+    check_relock(0, reset_release_cycle, "reset ended");
     end_pass();
   endtask
 
@@ -999,10 +970,34 @@ module bfec_tb;
           "o_irq %b with IRQ_STATUS %h and IRQ_ENABLE %h", req.irq_at_setup, status, enable));
   endtask
 
-  function automatic int first_out_from(int unsigned frame);
-    for (int unsigned k = frame; k < source.frames.size(); k++)
-    if (source.frames[k].released) return int'(k);
-    return -1;
+  // The word of the first cycle after a receive reset holds a whole alignment word and the
+  // word before it a decoy, so the framer locks N_LOCK-1 frames after that alignment word only
+  // when the port took exactly the first word and no decoy.
+  function automatic void check_relock(int unsigned frame, longint first_cycle, string after);
+    int relock;
+    relock = -1;
+    for (int unsigned k = frame; k < source.frames.size() && relock < 0; k++)
+    if (source.frames[k].released) relock = int'(k);
+    check(source.frames[frame].aw_cycle == first_cycle, $sformatf(
+          "the alignment word of frame %0d went in in cycle %0d, %s in cycle %0d",
+          frame,
+          source.frames[frame].aw_cycle,
+          after,
+          first_cycle
+          ));
+    check(last_decoy_cycle == first_cycle - 1, $sformatf(
+          "the last decoy word went in in cycle %0d, %s in cycle %0d",
+          last_decoy_cycle,
+          after,
+          first_cycle
+          ));
+    check(relock == int'(frame + N_LOCK_DEF - 1), $sformatf(
+          "first frame out is %0d, the alignment word of frame %0d in cycle %0d gives lock on %0d",
+          relock,
+          frame,
+          first_cycle,
+          frame + N_LOCK_DEF - 1
+          ));
   endfunction
 
   task automatic wait_aw(int unsigned frame, int unsigned margin);
@@ -1095,10 +1090,63 @@ module bfec_tb;
              tx.first_ready - tx.enable_cycle);
     check(tx.captured >= cfg.frames, $sformatf(
           "%0d line frames sent for %0d frames checked", tx.captured, cfg.frames));
-    reg_expect(REG_CNT_TX_LEN_ERR, '0, "whole packets");
+    reg_expect(REG_CNT_TX_LEN_ERR, short_packets() + long_packets(), "the packets sent");
     if (cfg.quiet > 0)
       reg_expect(REG_RX_HEADER, (cfg.status << 16) | 32'(board.last_mfc), "idle output");
     end_pass();
+  endtask
+
+  function automatic int unsigned short_packets();
+    int unsigned count = 0;
+    for (int unsigned k = 0; k < source.tx_next; k++)
+    if (cfg.packet_beats(k) < BEATS_PER_FRAME) count++;
+    return count;
+  endfunction
+
+  function automatic int unsigned long_packets();
+    int unsigned count = 0;
+    for (int unsigned k = 0; k < source.tx_next; k++)
+    if (cfg.packet_beats(k) > BEATS_PER_FRAME) count++;
+    return count;
+  endfunction
+
+  // Short and long packets on the transmit port, counted apart and together, with
+  // IRQ_STATUS.TX_LEN raising o_irq. The counts are those of the packets the testbench sent.
+  task automatic test_tx_counters(tb_cfg first);
+    int unsigned first_bad;
+    logic [31:0] status;
+    start_loopback(first);
+    first_bad = source.limit;
+    foreach (cfg.tx_beats[k]) if (k < first_bad) first_bad = k;
+    irq_write(REG_IRQ_ENABLE, IRQ_TX_LEN, 4'hf, 1'b0, 1'b0);
+    irq_rise = -1;
+
+    // whole packets up to the first wrong one raise nothing
+    while (!watchdog_fired && !(tx.packet != null && tx.packet.index == first_bad)) @(negedge clk);
+    check(irq_rise < 0, $sformatf(
+          "o_irq rose in cycle %0d, before packet %0d, the first of a wrong length, was offered",
+          irq_rise,
+          first_bad
+          ));
+    run_to_end();
+
+    check(short_packets() > 0 && long_packets() > 0,
+          "tx-counters: the stimulus holds no short or no long packet");
+    reg_expect(REG_CNT_TX_FRAME, tx.captured, "line frames sent");
+    reg_expect(REG_CNT_TX_SHORT, short_packets(), "short packets sent");
+    reg_expect(REG_CNT_TX_LONG, long_packets(), "long packets sent");
+    check(irq_rise >= 0, "o_irq never rose with IRQ_ENABLE.TX_LEN set");
+    irq_status_read(IRQ_TX_LEN, status);
+    check(status[10] === 1'b1, $sformatf("IRQ_STATUS %h after length errors", status));
+    irq_write(REG_IRQ_STATUS, IRQ_TX_LEN, 4'h2, 1'b1, 1'b0);
+
+    // a counter cleared while the path is idle reads zero, the others keep counting
+    reg_write(REG_CNT_TX_SHORT, '0);
+    reg_expect(REG_CNT_TX_SHORT, '0, "after a clear");
+    reg_expect(REG_CNT_TX_LONG, long_packets(), "after a clear of CNT_TX_SHORT");
+    reg_expect(REG_CNT_TX_LEN_ERR, short_packets() + long_packets(),
+               "after a clear of CNT_TX_SHORT");
+    finish_loopback();
   endtask
 
   task automatic test_loopback(tb_cfg first);
@@ -1151,11 +1199,12 @@ module bfec_tb;
       "counters": test_counters(first);
       "apb-access": test_apb_access(first);
       "rx-disable": test_rx_disable(first);
-      "reset-midtraffic": test_reset_midtraffic(first, RESET_CYCLES);
-      "reset-one-cycle": test_reset_midtraffic(first, 1);
+      "reset-midtraffic": test_reset_midtraffic(first);
       "irq-loss": test_irq_loss(first);
       "loopback", "loopback-awgn", "tx-align-like": test_loopback(first);
       "tx-restart", "tx-cut": test_tx_restart(first);
+      "tx-counters": test_tx_counters(first);
+      "reset-one-cycle": test_reset_midtraffic(first);
       "x-start": begin
         known_check = 1;
         run_pass(first);

@@ -27,7 +27,7 @@ package bfec_tb_pkg;
   localparam keep_t LAST_KEEP = keep_t'({(LAST_BEAT_BITS / 8) {1'b1}});
 
   // REGISTER MAP
-  localparam int unsigned REG_COUNT = 29;
+  localparam int unsigned REG_COUNT = 32;
   localparam logic [11:0] REG_ID = 12'h000;
   localparam logic [11:0] REG_VERSION = 12'h004;
   localparam logic [11:0] REG_CTRL = 12'h008;
@@ -57,6 +57,9 @@ package bfec_tb_pkg;
   localparam logic [11:0] REG_CNT_SLIP = 12'h0b4;
   localparam logic [11:0] REG_CNT_MFC_JUMP = 12'h0b8;
   localparam logic [11:0] REG_CNT_TX_LEN_ERR = 12'h0bc;
+  localparam logic [11:0] REG_CNT_TX_FRAME = 12'h100;
+  localparam logic [11:0] REG_CNT_TX_SHORT = 12'h104;
+  localparam logic [11:0] REG_CNT_TX_LONG = 12'h108;
   localparam int unsigned CNT_COUNT = 16;
 
   typedef enum {
@@ -77,6 +80,7 @@ package bfec_tb_pkg;
   localparam logic [31:0] IRQ_DROP = 32'h010;
   localparam logic [31:0] IRQ_CHK_FAIL = 32'h020;
   localparam logic [31:0] IRQ_BER_DONE = 32'h200;
+  localparam logic [31:0] IRQ_TX_LEN = 32'h400;
   localparam logic [31:0] IRQ_ALL = 32'h7ff;
   localparam logic [31:0] BER_STATUS_VALID = 32'h100;
 
@@ -147,6 +151,10 @@ package bfec_tb_pkg;
         addr   = REG_BER_STATUS;
         access = REG_RO;
       end
+      29, 30, 31: begin
+        addr   = REG_CNT_TX_FRAME + 12'(4 * (index - 29));
+        access = REG_CLR;
+      end
       default: begin
         addr   = REG_CNT_INNER_CORR + 12'(4 * (index - 13));
         access = REG_CLR;
@@ -185,6 +193,9 @@ package bfec_tb_pkg;
       REG_CNT_SLIP: return "CNT_SLIP";
       REG_CNT_MFC_JUMP: return "CNT_MFC_JUMP";
       REG_CNT_TX_LEN_ERR: return "CNT_TX_LEN_ERR";
+      REG_CNT_TX_FRAME: return "CNT_TX_FRAME";
+      REG_CNT_TX_SHORT: return "CNT_TX_SHORT";
+      REG_CNT_TX_LONG: return "CNT_TX_LONG";
       default: return $sformatf("0x%03h", addr);
     endcase
   endfunction
@@ -290,6 +301,7 @@ package bfec_tb_pkg;
   localparam int MODEL_CONSISTENCY_FAIL = 20;
   localparam int MODEL_UNCORRECTABLE = 21;
   localparam int MODEL_FRAMES_OUT = 22;
+  localparam int MODEL_FRAMES_IN = 5;
 
   // RANDOM NUMBERS
   // Every stimulus draw comes from this generator so that a seed gives the same frames in
@@ -470,6 +482,7 @@ package bfec_tb_pkg;
     bit tx_cut;  // and cleared in the middle of the previous frame's packet
     bit decoys;  // words driven while the receive path is in reset carry an alignment word
     int unsigned tx_beats[int unsigned];  // packet length of a frame sent short or long
+    int unsigned reset_cycles;  // length of a reset in mid-traffic
 
     function new(string name);
       this.name = name;
@@ -501,6 +514,7 @@ package bfec_tb_pkg;
       tx_restart_frame = 0;
       tx_cut = 0;
       decoys = 0;
+      reset_cycles = 8;
     endfunction
 
     function void add(imp_e kind, int unsigned frame, longint unsigned pos, longint unsigned count,
@@ -708,6 +722,10 @@ package bfec_tb_pkg;
         if (n % 64 == 0) word = rng.next();
         payload[n] = byte'(word[n%64]);
       end
+
+      // a short packet leaves the rest of the frame zero
+      for (int unsigned n = cfg.packet_beats(index) * AXIS_W; n < PAYLOAD_BITS; n++)
+      payload[n] = 0;
     endfunction
 
     // Client data repeated every frame but for a frame number in its last 32 bits: raw copies of the alignment word, and at codeword
@@ -782,8 +800,6 @@ package bfec_tb_pkg;
       frame.expected = locked_on[tx_next];
       frame.flag_ok  = flag_ok[tx_next];
       fill_payload(tx_next);
-      for (int unsigned n = cfg.packet_beats(tx_next) * AXIS_W; n < PAYLOAD_BITS; n++)
-      payload[n] = 0;
       prev = block;
       bfec_tx_frame(int'(frame.mfc), int'(cfg.status), int'(frame.start), payload, block, line);
       if (tx_next > 0 && !frame.start) check_staircase(prev);
@@ -1492,6 +1508,33 @@ package bfec_tb_pkg;
                   theirs.beats[n/AXIS_W][n%AXIS_W]
               );
         end
+      end
+    endfunction
+
+    // Corrections of every frame the model decoded, in the order the framer released them:
+    // inner corrections as the frame entered the handoff, the staircase flips made in that
+    // step, and outer corrections as the frame left the outer decoder. Called after each word.
+    longint inner_of[$];
+    longint flips_at[$];
+    longint outer_of[$];
+    longint seen[3] = '{0, 0, 0};
+
+    function void note_corrections();
+      longint now[3];
+      now[0] = bfec_rx_counter(MODEL_INNER_CORR);
+      now[1] = bfec_rx_counter(MODEL_SC_FLIPS);
+      now[2] = bfec_rx_counter(MODEL_OUTER_CORR);
+      if (bfec_rx_counter(MODEL_FRAMES_IN) > inner_of.size()) begin
+        inner_of.push_back(now[0] - seen[0]);
+        flips_at.push_back(now[1] - seen[1]);
+        seen[0] = now[0];
+        seen[1] = now[1];
+      end
+      while (bfec_rx_counter(
+          MODEL_FRAMES_OUT
+      ) > outer_of.size()) begin
+        outer_of.push_back(now[2] - seen[2]);
+        seen[2] = now[2];
       end
     endfunction
 

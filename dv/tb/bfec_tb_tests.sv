@@ -259,17 +259,15 @@ package bfec_tb_tests_pkg;
         cfg.ready = READY_ONE_IN_EIGHT;
         cfg.rx_off_frame = 10;
         cfg.rx_on_frame = 12;
-        cfg.decoys = 1;
       end
       "reset-midtraffic": begin
         cfg.seed   = 154;
         cfg.frames = 12;
-        cfg.decoys = 1;
       end
       "reset-one-cycle": begin
-        cfg.seed   = 157;
+        cfg.seed = 157;
         cfg.frames = 12;
-        cfg.decoys = 1;
+        cfg.reset_cycles = 1;
       end
       "irq-loss": begin
         cfg.seed   = 155;
@@ -279,7 +277,7 @@ package bfec_tb_tests_pkg;
 
       "x-start": begin
         // Run without the random initial state, so every flop of the design starts unknown.
-        cfg.seed   = 156;
+        cfg.seed   = 158;
         cfg.frames = 6;
       end
 
@@ -311,6 +309,20 @@ package bfec_tb_tests_pkg;
         cfg.tx_restart_frame = 7;
         cfg.tx_cut = 1;
       end
+      "tx-counters": begin
+        // Packets short by 238 beats and by one, long by one beat and by 61.
+        cfg.seed = 176;
+        cfg.frames = 12;
+        cfg.loopback = 1;
+        cfg.tx_valid_permille = 900;
+        cfg.line_ready_permille = 950;
+        cfg.quiet = 1500;
+        cfg.tx_beats[3] = 1;
+        cfg.tx_beats[4] = BEATS_PER_FRAME - 1;
+        cfg.tx_beats[6] = BEATS_PER_FRAME + 1;
+        cfg.tx_beats[7] = 120;
+        cfg.tx_beats[9] = 300;
+      end
       "tx-align-like": begin
         // As align-like, through the transmit path: the receiver starts at word 10 of frame
         // 0, ahead of the image, hunts it, misses it a frame later and locks on frame 3.
@@ -324,6 +336,9 @@ package bfec_tb_tests_pkg;
 
       default: return null;
     endcase
+
+    // The receive reset cases drive decoy words in the cycles whose word must be dropped.
+    cfg.decoys = name inside {"rx-disable", "reset-midtraffic", "reset-one-cycle"};
 
     // The stream starts at a seeded lane and word unless the test placed it. In loopback it
     // starts on a word boundary, where the transmit path begins.
@@ -358,6 +373,7 @@ package bfec_tb_tests_pkg;
     cfg.start_pos = 0;
     cfg.start_set = 1;
     cfg.decoys = first.decoys;
+    cfg.reset_cycles = first.reset_cycles;
     return cfg;
   endfunction
 

@@ -11,13 +11,12 @@ MODEL_SO ?= $(BUILD)/model/libbfec_model.so
 TOP_LONG_FRAMES ?= 40
 TOP_ARGS ?=
 
-# $(call top_test,CASE,SEED[,x]): with x the design starts from unknown values instead of the
-# random initial state.
+# $(call top_test,CASE,SEED)
 define top_test
 .PHONY: test-top-$(1)
 test-top-$(1): $(MODEL_SO) $(TOP_TB_SRC)
 	@$$(RUN) top-$(1) $$(call sim_run,bfec_tb,$(2),-f $(TOP_TB_F) $$(call sim_dpi,$(MODEL_SO)) \
-	  $(if $(3),,$$(call sim_random_state,$(2),bfec_top)) +test=$(1) +long_frames=$(TOP_LONG_FRAMES) $$(TOP_ARGS))
+	  $$(call sim_random_state,$(2),bfec_top) +test=$(1) +long_frames=$(TOP_LONG_FRAMES) $$(TOP_ARGS))
 TEST_TARGETS += test-top-$(1)
 endef
 
@@ -28,6 +27,9 @@ TOP_CASES := noise-free:11 awgn-1e3:12 awgn-5e3:13 awgn-1e2:14 gaps-random:15 \
   first-codeword-burst:51 circulant-burst:52 start-field-burst:53 row-burst:54 \
   counters:61 apb-access:62 rx-disable:63 reset-midtraffic:64 irq-loss:65 \
   loopback:71 loopback-awgn:72 tx-restart:73 tx-align-like:74 tx-cut:75 \
-  reset-one-cycle:67 x-start:66:x
+  tx-counters:76 reset-one-cycle:67 x-start:66
 
-$(foreach case,$(TOP_CASES),$(eval $(call top_test,$(word 1,$(subst :, ,$(case))),$(word 2,$(subst :, ,$(case))),$(word 3,$(subst :, ,$(case))))))
+$(foreach case,$(TOP_CASES),$(eval $(call top_test,$(word 1,$(subst :, ,$(case))),$(word 2,$(subst :, ,$(case))))))
+
+# Every flop and RAM word of the design starts unknown in this case.
+test-top-x-start: sim_random_state =
