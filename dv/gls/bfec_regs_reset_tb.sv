@@ -30,6 +30,7 @@ module bfec_regs_reset_tb;
   logic i_fr_ev_slip;
 
   logic [$clog2(CW_PER_CYCLE*INNER_K+1)-1:0] i_ho_ev_inner_corr;
+  logic i_ho_ev_frame;
   logic [$clog2(DECODERS*SC_T+1)-1:0] i_sw_ev_flips;
   logic [$clog2(DECODERS+1)-1:0] i_sw_ev_veto;
   logic [$clog2(DECODERS+1)-1:0] i_sw_ev_stale;
@@ -76,6 +77,7 @@ module bfec_regs_reset_tb;
       .i_fr_ev_loss(i_fr_ev_loss),
       .i_fr_ev_slip(i_fr_ev_slip),
       .i_ho_ev_inner_corr(i_ho_ev_inner_corr),
+      .i_ho_ev_frame(i_ho_ev_frame),
       .i_sw_ev_flips(i_sw_ev_flips),
       .i_sw_ev_veto(i_sw_ev_veto),
       .i_sw_ev_stale(i_sw_ev_stale),
@@ -141,6 +143,7 @@ module bfec_regs_reset_tb;
     i_fr_ev_loss = 1'b0;
     i_fr_ev_slip = 1'b0;
     i_ho_ev_inner_corr = '0;
+    i_ho_ev_frame = 1'b0;
     i_sw_ev_flips = '0;
     i_sw_ev_veto = '0;
     i_sw_ev_stale = '0;

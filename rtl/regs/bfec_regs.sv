@@ -33,6 +33,7 @@ module bfec_regs
 
     // handoff and staircase window, counts per cycle
     input logic [INNER_CORR_W-1:0] i_ho_ev_inner_corr,
+    input logic                    i_ho_ev_frame,
     input logic [     FLIPS_W-1:0] i_sw_ev_flips,
     input logic [    DEC_EV_W-1:0] i_sw_ev_veto,
     input logic [    DEC_EV_W-1:0] i_sw_ev_stale,
@@ -239,6 +240,7 @@ module bfec_regs
   logic                    ev_loss_r;
   logic                    ev_slip_r;
   logic [INNER_CORR_W-1:0] inner_corr_r;
+  logic                    ho_frame_r;
   logic [     FLIPS_W-1:0] flips_r;
   logic [    DEC_EV_W-1:0] veto_r;
   logic [    DEC_EV_W-1:0] stale_r;
@@ -264,6 +266,7 @@ module bfec_regs
       ev_loss_r      <= 1'b0;
       ev_slip_r      <= 1'b0;
       inner_corr_r   <= '0;
+      ho_frame_r     <= 1'b0;
       flips_r        <= '0;
       veto_r         <= '0;
       stale_r        <= '0;
@@ -287,6 +290,7 @@ module bfec_regs
       ev_loss_r      <= i_fr_ev_loss;
       ev_slip_r      <= i_fr_ev_slip;
       inner_corr_r   <= i_ho_ev_inner_corr;
+      ho_frame_r     <= i_ho_ev_frame;
       flips_r        <= i_sw_ev_flips;
       veto_r         <= i_sw_ev_veto;
       stale_r        <= i_sw_ev_stale;
@@ -368,7 +372,7 @@ module bfec_regs
       .i_inner_corr(inner_corr_r),
       .i_flips     (flips_r),
       .i_outer_corr(outer_corr_r),
-      .i_frame     (frame_out_r),
+      .i_frame     (ho_frame_r),
       .i_restart   (cfg_write[CFG_BER]),
       .i_k         (cfg_nxt[CFG_BER][BER_CFG_K_LSB+:BER_CFG_K_W]),
       .o_total     (ber_total),

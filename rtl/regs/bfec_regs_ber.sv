@@ -1,4 +1,4 @@
-// Pre-FEC BER window: corrected bits of all three stages summed over 2^K output frames.
+// Pre-FEC BER window: corrected bits of all three stages summed over 2^K handoff frames.
 module bfec_regs_ber #(
     parameter  int unsigned INNER_W  = 11,
     parameter  int unsigned FLIPS_W  = 5,
@@ -16,7 +16,7 @@ module bfec_regs_ber #(
     input logic [INNER_W-1:0] i_inner_corr,
     input logic [FLIPS_W-1:0] i_flips,
     input logic [OUTER_W-1:0] i_outer_corr,
-    input logic               i_frame,       // one output frame
+    input logic               i_frame,       // the handoff finished a frame
 
     input logic           i_restart,  // register write, the window starts again this cycle
     input logic [K_W-1:0] i_k,        // K in force from this cycle

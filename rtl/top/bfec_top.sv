@@ -277,6 +277,7 @@ module bfec_top
       .i_fr_ev_loss(fr_ev_loss),
       .i_fr_ev_slip(fr_ev_slip),
       .i_ho_ev_inner_corr(ho_ev_inner_corr),
+      .i_ho_ev_frame(ho_blk_done),
       .i_sw_ev_flips(sw_ev_flips),
       .i_sw_ev_veto(sw_ev_veto),
       .i_sw_ev_stale(sw_ev_stale),

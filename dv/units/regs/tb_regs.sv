@@ -149,6 +149,7 @@ module tb_regs;
     logic        tx_frame;
     logic        tx_short;
     logic        tx_long;
+    logic        ho_frame;    // closes BER windows, counted nowhere
   } ev_t;
 
   function automatic bit [31:0] ev_count(ev_t e, int c);
@@ -218,6 +219,7 @@ module tb_regs;
 
   function automatic ev_t ev_clear_counts(ev_t e);
     for (int c = 0; c < COUNTERS; c++) e = ev_set(e, c, 0);
+    e.ho_frame = 1'b0;
     return e;
   endfunction
 
@@ -276,6 +278,7 @@ module tb_regs;
       .i_fr_ev_loss(ev.loss),
       .i_fr_ev_slip(ev.slip),
       .i_ho_ev_inner_corr(ev.inner),
+      .i_ho_ev_frame(ev.ho_frame),
       .i_sw_ev_flips(ev.flips),
       .i_sw_ev_veto(ev.veto),
       .i_sw_ev_stale(ev.stale),
@@ -436,8 +439,8 @@ module tb_regs;
     base_acc = restart ? 0 : ber_acc;
     base_frames = restart ? 0 : ber_frames;
     total = sat_add(base_acc, ber_sum);
-    ber_done = ev_d2.frame_out && base_frames == (1 << k) - 1;
-    if (restart && ev_d2.frame_out) cov_ber_restart_frame++;
+    ber_done = ev_d2.ho_frame && base_frames == (1 << k) - 1;
+    if (restart && ev_d2.ho_frame) cov_ber_restart_frame++;
     if (restart && ber_done) cov_ber_restart_close++;
     if (ber_done) begin
       bit [7:0] windows = m_reg[R_BER_STATUS][23:16] + 8'd1;
@@ -450,7 +453,7 @@ module tb_regs;
       ber_frames = 0;
     end else begin
       ber_acc = total;
-      ber_frames = base_frames + int'(ev_d2.frame_out);
+      ber_frames = base_frames + int'(ev_d2.ho_frame);
     end
 
     // interrupt status
@@ -575,6 +578,7 @@ module tb_regs;
   ev_mode_e ev_mode = EV_MANUAL;
   int ev_rate = 30;  // percent of cycles with each event
   bit [COUNTERS-1:0] ev_enable = '1;
+  bit ho_frame_enable = 1'b1;
 
   function automatic ev_t ev_random(ev_t e);
     for (int c = 0; c < COUNTERS; c++) begin
@@ -584,6 +588,7 @@ module tb_regs;
       end
       e = ev_set(e, c, n);
     end
+    e.ho_frame = ho_frame_enable && $urandom_range(99) < ev_rate;
     if ($urandom_range(15) == 0) e.locked = 1'($urandom);
     if ($urandom_range(15) == 0) e.inverted = 1'($urandom);
     if ($urandom_range(7) == 0) e.mfc = 16'($urandom);
@@ -595,8 +600,11 @@ module tb_regs;
   always @(negedge clk) begin
     case (ev_mode)
       EV_RANDOM: ev = ev_random(ev);
-      EV_FULL: for (int c = 0; c < COUNTERS; c++) ev = ev_set(ev, c, ev_enable[c] ? ev_max(c) : 0);
-      default: ;
+      EV_FULL: begin
+        for (int c = 0; c < COUNTERS; c++) ev = ev_set(ev, c, ev_enable[c] ? ev_max(c) : 0);
+        ev.ho_frame = ho_frame_enable;
+      end
+      default:   ;
     endcase
   end
 
@@ -888,7 +896,7 @@ module tb_regs;
         if ($urandom_range(1)) ev.tx_short = 1'b1;
         else ev.tx_long = 1'b1;
       end
-      I_BER_DONE: ev.frame_out = 1'b1;
+      I_BER_DONE: ev.ho_frame = 1'b1;
       default: ;
     endcase
   endtask
@@ -1000,7 +1008,8 @@ module tb_regs;
         ev.inner = 11'($urandom_range(1024));
         ev.flips = 5'($urandom_range(30));
         ev.outer = 7'($urandom_range(64));
-        ev.frame_out = t == 5;
+        ev.frame_out = t == 2;
+        ev.ho_frame = t == 5;
         sum += 32'(ev.inner) + 32'(ev.flips) + 32'(ev.outer);
         @(negedge clk);
       end
@@ -1031,7 +1040,7 @@ module tb_regs;
     for (int k = 0; k < 2; k++) begin
       repeat (4) begin
         ev.inner = 11'd100;
-        ev.frame_out = 1'b1;
+        ev.ho_frame = 1'b1;
         @(negedge clk);
         ev = ev_clear_counts(ev);
         apb_write(reg_addr[R_BER_CFG], k);
@@ -1062,7 +1071,7 @@ module tb_regs;
     ev.outer = 7'd127;
     cycles(4);
     repeat (8) begin
-      ev.frame_out = 1'b1;
+      ev.ho_frame = 1'b1;
       @(negedge clk);
     end
     ev = ev_clear_counts(ev);

@@ -18,7 +18,7 @@ Bradawl-FEC is a 400 Gb/s forward-error-correction decoder and framer for a cohe
 - Staircase window of five blocks in 224 macros, ten syndrome-domain BCH(1024,991) decoders, a reliability veto and in-flight tracking of syndrome updates.
 - Outer BCH decoder, row-code consistency check, descrambler and an output buffer that cuts through.
 - Transmit encoder and frame builder, 1,024-bit payload in, 1,152 coded bits out.
-- APB4 register file with configuration, saturating event counters of both paths (corrections per stage, uncorrectable, output and dropped frames, lock events and slips, transmitted frames, short and long transmit packets), a pre-FEC BER estimate and interrupts; the software header is `include/bfec_regs.h`.
+- APB4 register file with configuration, saturating event counters of both paths (corrections per stage, uncorrectable, output and dropped frames, lock events and slips, transmitted frames, short and long transmit packets), a pre-FEC BER estimate over windows of received frames and interrupts; the software header is `include/bfec_regs.h`.
 
 ## Layout
 
@@ -69,7 +69,7 @@ Synthesis, layout and equivalence results are in `doc/implementation.rst`. Every
 - With the default `n_burst` of 8, the burst rule also fires on AWGN: at pre-FEC BER 1e-2 it marks 38% of codewords unreliable, which removes the veto's protection from their bits. The accuracy targets above are met with it.
 - The framer's slip test reads the parity of three codewords. At pre-FEC BER 5e-2 a burst over the alignment word is taken for a slip about 4% of the time, by estimate, and about 6% of real slips are missed at the first word.
 - Payload that imitates the alignment word at several positions in every frame delayed lock to 4.8 frames in `make test-framer-fake`. Scrambled client data makes this rare.
-- The pre-FEC BER register counts corrections where they happen, about six frames ahead of the output frames that close its window.
+- The pre-FEC BER window is counted in frames at the handoff, so its inner corrections are exactly those of its frames, but staircase flips and outer corrections are added when they happen, up to about six frames later. Those of a window's last frames count in the next window.
 - `make synth` of the whole block has not been run: the units add up to about 5.8 million cells, and the window alone needed 14.5 GiB of the machine's 24 GB. The units are synthesized one at a time instead.
 - `bfec_tx`, `bfec_handoff`, `bfec_framer`, `bfec_ldpc_dec` and `bfec_sc_window` (0.3 to 2.8 million cells each) have not been laid out, and the design cannot be built at a reduced size. Their placement estimates leave 1 to 71 ps of slack, and with an ideal clock the window's commit-to-queue path misses by 645 ps and the inner decoder's minimum tree by 278 ps, so those paths are the timing risk.
 - Coverage (`make coverage`, not part of CI, and failing while the window bench fails under Verilator) measures 99.8% of lines and 99.6% of branches over eight units, by Verilator's coarse block and arm points. The window is not measured, because its bench stops on its first error under Verilator while it passes in the simulator, and the top-level testbench with its cover points is not run under Verilator. One arm of the output stage (a receive disable meeting a stalled packet) has no case. Details in `doc/coverage.rst`.
