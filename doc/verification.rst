@@ -86,7 +86,7 @@ Each output frame is matched by content against the frames still pending, in ord
 
 So a noise-free test, and any impairment marked as recoverable, requires every frame to come out correct and unflagged.
 
-The model's frame-level receiver (``bfec_rx_push_word``, ``bfec_rx_pop_frame``) is fed every valid word the design gets, with the default configuration. It has no output buffer, so its frames are paired with the design's in order, skipping one model frame for each drop the scoreboard counted. Every pair must agree on ``tuser`` and on every payload bit, and on the multiframe counter when neither is flagged. At the end of a run the model is flushed, and a design frame without a model frame is an error.
+The model's frame-level receiver (``bfec_rx_push_word``, ``bfec_rx_pop_frame``) is fed every valid word the design gets, with the default configuration. Where a case needs it, the testbench also notes after every word the model's corrections frame by frame: the inner corrections of each frame as it enters the handoff, the staircase flips of the pass run at that step, and the outer corrections of each frame as it leaves. It has no output buffer, so its frames are paired with the design's in order, skipping one model frame for each drop the scoreboard counted. Every pair must agree on ``tuser`` and on every payload bit, and on the multiframe counter when neither is flagged. At the end of a run the model is flushed, and a design frame without a model frame is an error.
 
 A frame that the framer walk expects but the design never releases is an error, and the model's frame for it is skipped in the pairing, so that one missing frame does not shift every later pair. A frame lost in a reset of the receive path (below) must not come out at all.
 
@@ -240,9 +240,15 @@ Each case is a make target ``test-top-<case>``. The long throughput runs use ``T
    * - ``tx-counters``
      - 12 frames through the transmit path, payload beats offered 90% of cycles, ``i_line_ready`` high 95%. The packets of frames 3, 4 and 7 are short (1, 238 and 120 beats) and those of frames 6 and 9 long (240 and 300 beats), ``IRQ_ENABLE.TX_LEN`` set
      - every line frame bit-exact with the model's transmitter for the padded or cut payload, every received frame correct, ``o_irq`` low until the first short packet is offered and high by the end, ``CNT_TX_FRAME`` equal to the line frames taken, ``CNT_TX_SHORT`` and ``CNT_TX_LONG`` equal to the packets sent short and long and ``CNT_TX_LEN_ERR`` to their sum, ``IRQ_STATUS.TX_LEN`` set and cleared by a write of 1, and a clear of ``CNT_TX_SHORT`` leaving the other two
+   * - ``tx-reset``
+     - 10 frames through the transmit path, ``i_rst_n`` low for 8 cycles at beat 100 or later of frame 5's packet with a line frame part-way out, then ``TX_STATUS`` and ``CTRL`` written from the first cycle after reset and a new stream
+     - ``o_tx_tready`` and ``o_line_valid`` low from the first reset cycle until two cycles after ``TX_EN`` applies, every line frame of the new stream bit-exact with the model's transmitter, every received frame correct
    * - ``tx-align-like``
      - ``align-like`` through the transmit path, the receiver starting at word 10 of frame 0
      - lock on frame 3 after the false hunt, every frame correct
+   * - ``ber-step``
+     - 18 frames, AWGN at 1e-3 and from the ninth frame after lock on at 1e-2, a BER window of 4 frames, ``BER_STATUS``, ``BER_COUNT`` and ``BER_STATUS`` read as each window completes
+     - every window's ``BER_COUNT`` at least the inner corrections the model made in its own four frames and at most that plus the model's staircase flips and outer corrections of those frames and the eight before, so the third window, which starts with the step, reads more than four times the second. ``BER_STATUS`` advancing by one window at a time with K = 2
    * - ``x-start``
      - 6 frames, every flop and RAM word of the design starting unknown
      - the control outputs unknown before the first clock edge, and ``o_rx_tvalid``, ``o_rx_tlast``, ``o_rx_tuser``, ``o_tx_tready``, ``o_line_valid``, ``PREADY``, ``PSLVERR`` and ``o_irq`` known in every cycle after reset, every frame from lock on correct
@@ -390,6 +396,6 @@ Not checked yet
 ---------------
 
 - A counter reaching 0xFFFFFFFF, ``IRQ_STATUS.SATURATED``, and the simultaneous requests of the register specification that need an event in an exact cycle (a counter cleared in the cycle it counts, a ``BER_CFG`` write at the end of a window). The testbench does not see the internal event timing that these need.
-- ``OVERLOAD``, ``MFC_JUMP``, ``CHK_FAIL`` and ``TX_LEN`` as interrupts, and transmit packets that are short or long, with ``i_tx_tkeep`` bytes low, or whose status byte changes between packets.
-- A global reset while the transmit path runs, and the receiver's view of a line frame cut short by ``TX_EN``.
+- ``OVERLOAD``, ``MFC_JUMP`` and ``CHK_FAIL`` as interrupts, and transmit packets with ``i_tx_tkeep`` bytes low or whose status byte changes between packets.
+- The receiver's view of a line frame cut short by ``TX_EN`` or by a reset.
 - ``RX_EN`` cleared between output packets, where no closing beat is due.

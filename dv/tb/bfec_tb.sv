@@ -12,6 +12,10 @@ module bfec_tb;
   localparam int unsigned APB_WAIT_LIMIT = 16;  // the register file has no wait states
   localparam int unsigned IRQ_LATENCY_MAX = 64;  // testbench bound, word to o_irq
   localparam int unsigned STALL_CYCLES = 700;  // client stall that forces output-buffer drops
+  localparam logic [3:0] BER_STEP_K = 4'd2;  // windows of four frames
+  localparam int unsigned BER_STEP_WINDOW = 2;  // window that starts with the step
+  localparam real BER_STEP_HIGH = 1.0e-2;
+  localparam int unsigned TX_RESET_FRAME = 5;  // packet in which tx-reset resets the design
 
   // DESIGN
   logic clk;
@@ -546,6 +550,7 @@ module bfec_tb;
     logic [31:0] counts[CNT_COUNT];
     logic [31:0] no_gap_counts[CNT_COUNT];
     longint unsigned windows;
+    longint unsigned frames_in;
     logic [31:0] ber_status;
     logic [31:0] irq_status;
     logic [31:0] rx_state;
@@ -589,8 +594,10 @@ module bfec_tb;
     reg_expect(REG_RX_STATE, rx_state, "idle output");
     reg_expect(REG_RX_HEADER, (cfg.status << 16) | 32'(board.last_mfc), "idle output");
 
-    // BER windows of four output frames, all without a correction
-    windows = sink.last_beats / 4;
+    // BER windows of four frames counted at the handoff, all without a correction. The model's
+    // handoff, like the design's, holds the last frame in for its next neighbour.
+    frames_in = bfec_rx_counter(MODEL_FRAMES_IN);
+    windows = frames_in > 0 ? (frames_in - 1) / 4 : 0;
     ber_status = windows > 0 ? 32'((windows % 256) << 16) | BER_STATUS_VALID | 32'd2 : '0;
     reg_expect(REG_BER_STATUS, ber_status, "idle output");
     reg_expect(REG_BER_COUNT, 0, "idle output");
@@ -1149,6 +1156,125 @@ module bfec_tb;
     finish_loopback();
   endtask
 
+  // The channel BER steps up tenfold at a window boundary. Every window read over APB while the
+  // frames pass must hold the corrections the model made for its own frames, so the window
+  // that holds the step already shows it.
+  task automatic test_ber_step(tb_cfg first);
+    tb_apb_req req;
+    logic [31:0] status;
+    logic [31:0] count;
+    logic [31:0] again;
+    logic [7:0] windows;
+    longint unsigned totals[$];
+    int unsigned step;
+
+    new_pass(first);
+    running = 1;
+    track_corrections = 1;
+    req = new(1, REG_BER_CFG, BER_STEP_K, 4'hf);
+    apb_post(req);
+    reset_design(RESET_CYCLES);
+    announce();
+    apb_wait(req);
+    check_response(req, 0);
+
+    // the step, once the frame before it has been built
+    step = source.lock_frame + BER_STEP_WINDOW * (1 << BER_STEP_K);
+    while (!watchdog_fired && source.next_frame < step) @(negedge clk);
+    cfg.pre_ber = BER_STEP_HIGH;
+    $display("[%0d] %s: channel BER %g from frame %0d on", cycle, cfg.name, cfg.pre_ber, step);
+
+    // every window as it completes
+    windows = 0;
+    while (!watchdog_fired && !board.finished()) begin
+      repeat (32) @(negedge clk);
+      reg_read(REG_BER_STATUS, status);
+      if (status[23:16] == windows) continue;
+      reg_read(REG_BER_COUNT, count);
+      reg_read(REG_BER_STATUS, again);
+      check(again === status, $sformatf(
+            "BER_STATUS %h changed to %h while BER_COUNT was read", status, again));
+      check(status[23:16] == windows + 8'd1 && status[3:0] == BER_STEP_K && status[8] === 1'b1,
+            $sformatf("BER_STATUS %h after window %0d", status, windows));
+      windows = status[23:16];
+      totals.push_back(count);
+    end
+    run_to_end();
+
+    // Window w holds model frames 2^K w to 2^K (w+1) - 1, with exactly their inner
+    // corrections. Staircase flips and outer corrections count when they happen, so a window
+    // also holds some of those of its own frames and of the eight before them.
+    check(totals.size() > BER_STEP_WINDOW, $sformatf(
+          "%0d windows completed, the step is in window %0d", totals.size(), BER_STEP_WINDOW));
+    foreach (totals[w]) begin
+      longint unsigned inner;
+      longint unsigned later;
+      int unsigned first_frame;
+      int unsigned last_frame;
+      first_frame = w * (1 << BER_STEP_K);
+      last_frame  = first_frame + (1 << BER_STEP_K) - 1;
+      if (last_frame + 2 > board.model.outer_of.size()) break;
+      inner = 0;
+      later = 0;
+      for (int unsigned k = first_frame; k <= last_frame; k++) inner += board.model.inner_of[k];
+      for (int k = int'(first_frame) - 8; k <= int'(last_frame) + 1; k++)
+      if (k >= 0) later += board.model.flips_at[k] + board.model.outer_of[k];
+      $display(
+          "%s: window %0d (frames %0d to %0d): BER_COUNT %0d, model inner %0d, later stages up to %0d",
+          cfg.name, w, source.lock_frame + first_frame, source.lock_frame + last_frame, totals[w],
+          inner, later);
+      check(totals[w] >= inner && totals[w] <= inner + later, $sformatf(
+            "window %0d: BER_COUNT %0d, the model made %0d inner corrections in its frames and up to %0d later",
+            w,
+            totals[w],
+            inner,
+            later
+            ));
+    end
+    check(
+        totals.size() > BER_STEP_WINDOW && totals[BER_STEP_WINDOW] > 4 * totals[BER_STEP_WINDOW-1],
+        "the window that holds the step does not show it");
+    end_pass();
+    track_corrections = 0;
+  endtask
+
+  // A global reset while the transmit path sends, in the middle of a packet and of a line
+  // frame. TX_EN is set again in the first cycle after reset, and a new stream follows.
+  task automatic test_tx_reset(tb_cfg first);
+    tb_cfg next;
+    tb_apb_req reqs[$];
+    start_loopback(first);
+    while (!watchdog_fired && !(tx.packet != null && tx.packet.index == TX_RESET_FRAME &&
+                                tx.beat >= 100 && tx.words >= 16))
+      @(negedge clk);
+    reset_left = RESET_CYCLES;
+    $display("[%0d] %s: reset in beat %0d of packet %0d with %0d words of line frame %0d sent",
+             cycle, cfg.name, tx.beat, tx.packet.index, tx.words, tx.captured);
+
+    // the old stream's last cycle has been sampled by now
+    @(negedge clk);
+    board.discard_pending(source.limit);
+    close_pass();
+
+    next = test_config(first.name, first.frames);
+    next.seed = first.seed + 10;
+    new_pass(next);
+    reqs.push_back(apb_req(1, REG_TX_STATUS, cfg.status, 4'hf));
+    reqs.push_back(apb_req(1, REG_CTRL, CTRL_RX_EN | CTRL_TX_EN, 4'hf));
+    reqs[1].action = APB_TX_ON;
+    foreach (reqs[i]) apb_post(reqs[i]);
+    do @(negedge clk); while (reset_left > 0 || rst_n !== 1'b1);
+    announce();
+    apb_wait(reqs[$]);
+    foreach (reqs[i]) check_response(reqs[i], 0);
+    check(reqs[0].setup_cycle == reset_release_cycle, $sformatf(
+          "TX_STATUS write set up in cycle %0d, reset ended before cycle %0d",
+          reqs[0].setup_cycle,
+          reset_release_cycle
+          ));
+    finish_loopback();
+  endtask
+
   task automatic test_loopback(tb_cfg first);
     start_loopback(first);
     finish_loopback();
@@ -1205,6 +1331,8 @@ module bfec_tb;
       "tx-restart", "tx-cut": test_tx_restart(first);
       "tx-counters": test_tx_counters(first);
       "reset-one-cycle": test_reset_midtraffic(first);
+      "ber-step": test_ber_step(first);
+      "tx-reset": test_tx_reset(first);
       "x-start": begin
         known_check = 1;
         run_pass(first);

@@ -275,6 +275,14 @@ package bfec_tb_tests_pkg;
         cfg.add(IMP_LOS, 5, 0, 4 * FRAME, 0, "loss over frames 5 to 8");
       end
 
+      "ber-step": begin
+        // 1e-3 up to a window boundary, 1e-2 from there on; the testbench places the step.
+        cfg.seed = 159;
+        cfg.frames = 18;
+        cfg.pre_ber = 1.0e-3;
+        cfg.flags_allowed = 1;
+        cfg.watchdog = 12000;
+      end
       "x-start": begin
         // Run without the random initial state, so every flop of the design starts unknown.
         cfg.seed   = 158;
@@ -322,6 +330,13 @@ package bfec_tb_tests_pkg;
         cfg.tx_beats[6] = BEATS_PER_FRAME + 1;
         cfg.tx_beats[7] = 120;
         cfg.tx_beats[9] = 300;
+      end
+      "tx-reset": begin
+        cfg.seed = 177;
+        cfg.frames = 10;
+        cfg.loopback = 1;
+        cfg.tx_valid_permille = 950;
+        cfg.line_ready_permille = 950;
       end
       "tx-align-like": begin
         // As align-like, through the transmit path: the receiver starts at word 10 of frame
