@@ -262,7 +262,7 @@ No port accepts a transfer while the logic behind it is in reset. A single cycle
 Reset timing
 ~~~~~~~~~~~~
 
-The paths take registered copies of ``i_rst_n`` and of ``RX_EN``, so their registers enter and leave reset one cycle after the port that feeds them closes or opens. A unit is in reset in a cycle when its reset input is low in that cycle, and its registers hold their reset values from the next cycle on. Below, ``c`` is the first cycle with ``i_rst_n`` low, ``r`` the first cycle with ``i_rst_n`` high again, and ``a`` the cycle of the access phase of a write to ``CTRL``. ``RX_EN`` and ``TX_EN`` read the written value from cycle ``a+1``.
+The paths take registered copies of ``i_rst_n`` and of ``RX_EN``, so their registers enter and leave reset one cycle after the port that feeds them closes or opens. The output stage is the exception for ``RX_EN``, which it follows in the same cycle as the register. A unit is in reset in a cycle when its reset input is low in that cycle, and its registers hold their reset values from the next cycle on. Below, ``c`` is the first cycle with ``i_rst_n`` low, ``r`` the first cycle with ``i_rst_n`` high again, and ``a`` the cycle of the access phase of a write to ``CTRL``. ``RX_EN`` and ``TX_EN`` read the written value from cycle ``a+1``.
 
 The LLR port accepts a word in exactly the cycles in which ``i_rst_n`` is high and ``RX_EN`` is 1. Every other word is dropped and counted nowhere. An accepted word waits one cycle in the input register, and the framer to the outer decoder run in reset in the cycle after every cycle in which the port is closed, so the first word after a reset meets them as they leave it.
 
