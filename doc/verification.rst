@@ -383,14 +383,56 @@ We ran the 33 cases with ``make -k -j3`` and the target of each case, on a share
 
 With ``make -k -j3 test-top-full-rate test-top-bp-full test-top-bp-937 TOP_LONG_FRAMES=110``, ``full-rate`` released 108 frames, all correct, each with a latency of 1,638 cycles, ``bp-937`` released 108 frames with no loss, and ``bp-full`` released 101 frames and dropped 7 whole frames, the first at frame 16. Each took about 150 s.
 
+Reset, transmit and BER cases
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After the path resets became registered, the transmit counters were added and the BER window moved to the handoff, we ran the cases below with their own targets, two or three at a time, at a machine load of 50 to 80. The other cases were not run again against that design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 10 58
+
+   * - Case
+     - Result
+     - Time (s)
+     - Note
+   * - ``reset-midtraffic``, ``rx-disable``
+     - pass
+     - 131, 167
+     - lock on frame 1 of the new stream and on frame 13, so the word of the first cycle after each receive reset was taken and no decoy was
+   * - ``reset-one-cycle``
+     - fail
+     - 77
+     - the ports behave as specified and every frame is correct, but four design assertions fire (below)
+   * - ``x-start``
+     - fail
+     - 99
+     - the control outputs are known in all 2,951 cycles after reset and every frame is correct, but eight design assertions fire at the first clock edge (below)
+   * - ``tx-counters``, ``tx-reset``
+     - pass
+     - 117, 70
+     - 20 and 17 line frames bit-exact with the model, 3 short and 2 long packets counted, ``o_tx_tready`` first high 2 cycles after ``TX_EN`` applies
+   * - ``ber-step``
+     - pass
+     - 124
+     - ``BER_COUNT`` 1,070 and 1,081 in the two windows before the step, equal to the model's inner corrections, and 10,530 and 10,828 in the two after it, against 10,205 and 10,180 inner corrections
+   * - ``counters``, ``apb-access``, ``irq-loss``, ``noise-free``
+     - pass
+     - 91 to 182
+     -
+   * - ``loopback``, ``loopback-awgn``, ``tx-restart``, ``tx-cut``, ``tx-align-like``
+     - pass
+     - 100 to 184
+     -
+
 Failures
 ~~~~~~~~
 
+The ``counters``, ``rx-disable``, ``reset-midtraffic`` and ``tx-cut`` failures of the full run above no longer occur in these runs.
+
 - ``circulant-burst``. Inverting all 32 information bits of one circulant gives another inner codeword with every check satisfied, so the burst rule does not fire and the 32 wrong bits leave the inner decoder saturated and reliable. With ``REL_CFG.THRESH`` at its reset value of 24 the column codes that would correct them are vetoed, and frames 6 and 7 come out flagged, in the design and in the model. With ``TOP_ARGS=+rel_thresh=64``, where no bit is reliable, the case passes in both. It stays as it is until the architecture settles whether this burst must be recovered.
-- ``counters``. In the AWGN runs (seed 161, stream from LLR 2,637 of frame 0, lock on frame 2), ``TOP_ARGS=+trace_window`` shows the first difference in the pass of block 4. There the model refuses 3 candidates and the design none, and the design has flipped 357 bits where the model has 351. The flip counts meet again after block 6. The design counts stale decodes in the passes of blocks 4 (2) and 10 (1), the model in those of blocks 4 (2), 5, 6 and 10 (1 each). Every output payload and flag is equal in both.
-- ``rx-disable``. ``RX_EN`` is cleared from cycle 2,632, with beat 177 of a packet waiting since cycle 2,631. The sink takes it in cycle 2,632, and in cycle 2,633 the design offers data beat 178 before the closing beat. ``RX_EN`` is set again from cycle 3,079, whose word holds the start of frame 12 at lane 541 and its whole alignment word. The design locks on frame 14 and the model on frame 13.
-- ``reset-midtraffic``. ``i_rst_n`` is low in cycles 2,718 to 2,725. The new stream's frame 0 starts at lane 0 of the word in cycle 2,726, the first after reset. The model locks on frame 1 and the design on frame 2, so the design did not see that word. With the ``rx-disable`` results, the receive path appears to enter and leave reset one cycle after the cycle the specification gives.
-- ``tx-cut``. ``TX_EN`` is cleared from cycle 1,662, with 99 words of line frame 6 sent. After ``TX_EN`` is set again, the first line word is word 99 of the abandoned frame 6, and frame 7 (stream start, counter 0) follows one word late. Every later line frame is shifted by one word, so the receiver loses lock once and relocks, and the frames it releases meanwhile are flagged.
+- ``reset-one-cycle``. With ``i_rst_n`` low in cycle 2,548 only, ``bfec_regs_cnt`` ``a_monotonic`` fires at the end of cycle 2,549, and ``bfec_framer_lock`` ``a_offset_held`` and ``bfec_rx_out_axi`` ``a_tvalid_held`` and ``a_beat_stable`` at the end of cycle 2,550. Each compares a value with its ``$past`` across the reset, and its disable condition never sees the reset low at a clock tick when the pulse lasts one cycle. The testbench's own ``a_rx_hold`` had the same fault and now samples ``rst_n`` in its antecedent.
+- ``x-start``. At the first clock edge, with ``i_rst_n`` low, ``a_no_x_ctrl`` of the eight RAM wrappers of the output buffer reports an unknown RAM control. The case passed before the path resets became registered, and the registered copy of the reset is itself unknown in that cycle.
 
 Not checked yet
 ---------------
@@ -399,3 +441,4 @@ Not checked yet
 - ``OVERLOAD``, ``MFC_JUMP`` and ``CHK_FAIL`` as interrupts, and transmit packets with ``i_tx_tkeep`` bytes low or whose status byte changes between packets.
 - The receiver's view of a line frame cut short by ``TX_EN`` or by a reset.
 - ``RX_EN`` cleared between output packets, where no closing beat is due.
+- The last word the LLR port takes before a receive reset (the word of the cycle before ``i_rst_n`` falls, or of the access phase of the write that clears ``RX_EN``). The frame it belongs to is discarded, so the word cannot be seen at the ports. Only the words that must be dropped after it are checked, by the decoys.
