@@ -12,10 +12,6 @@ module bfec_tb;
   localparam int unsigned APB_WAIT_LIMIT = 16;  // the register file has no wait states
   localparam int unsigned IRQ_LATENCY_MAX = 64;  // testbench bound, word to o_irq
   localparam int unsigned STALL_CYCLES = 700;  // client stall that forces output-buffer drops
-  localparam logic [3:0] BER_STEP_K = 4'd2;  // windows of four frames
-  localparam int unsigned BER_STEP_WINDOW = 2;  // window that starts with the step
-  localparam real BER_STEP_HIGH = 1.0e-2;
-  localparam int unsigned TX_RESET_FRAME = 5;  // packet in which tx-reset resets the design
 
   // DESIGN
   logic clk;
@@ -1155,6 +1151,11 @@ module bfec_tb;
                "after a clear of CNT_TX_SHORT");
     finish_loopback();
   endtask
+
+  localparam logic [3:0] BER_STEP_K = 4'd2;  // windows of four frames
+  localparam int unsigned BER_STEP_WINDOW = 2;  // window that starts with the step
+  localparam real BER_STEP_HIGH = 1.0e-2;
+  localparam int unsigned TX_RESET_FRAME = 5;  // packet in which tx-reset resets the design
 
   // The channel BER steps up tenfold at a window boundary. Every window read over APB while the
   // frames pass must hold the corrections the model made for its own frames, so the window

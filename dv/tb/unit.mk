@@ -26,9 +26,8 @@ TOP_CASES := noise-free:11 awgn-1e3:12 awgn-5e3:13 awgn-1e2:14 gaps-random:15 \
   los-midframe:41 outer-burst:42 circulant-bursts:43 \
   first-codeword-burst:51 circulant-burst:52 start-field-burst:53 row-burst:54 \
   counters:61 apb-access:62 rx-disable:63 reset-midtraffic:64 irq-loss:65 \
-  loopback:71 loopback-awgn:72 tx-restart:73 tx-align-like:74 tx-cut:75 \
-  tx-counters:76 reset-one-cycle:67 x-start:66 \
-  ber-step:68 tx-reset:77
+  loopback:71 loopback-awgn:72 tx-restart:73 tx-align-like:74 tx-cut:75
+TOP_CASES += reset-one-cycle:67 ber-step:68 x-start:69 tx-counters:76 tx-reset:77
 
 $(foreach case,$(TOP_CASES),$(eval $(call top_test,$(word 1,$(subst :, ,$(case))),$(word 2,$(subst :, ,$(case))))))
 
