@@ -975,9 +975,10 @@ module bfec_tb;
 
   // The word of the first cycle after a receive reset holds a whole alignment word and the
   // word before it a decoy, so the framer locks N_LOCK-1 frames after that alignment word only
-  // when the port took exactly the first word and no decoy.
+  // when the port took exactly the first word and no decoy. Cases without decoys skip it.
   function automatic void check_relock(int unsigned frame, longint first_cycle, string after);
     int relock;
+    if (!cfg.decoys) return;
     relock = -1;
     for (int unsigned k = frame; k < source.frames.size() && relock < 0; k++)
     if (source.frames[k].released) relock = int'(k);
