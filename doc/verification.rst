@@ -251,7 +251,7 @@ Each case is a make target ``test-top-<case>``. The long throughput runs use ``T
      - every window's ``BER_COUNT`` at least the inner corrections the model made in its own four frames and at most that plus the model's staircase flips and outer corrections of those frames and the eight before, so the third window, which starts with the step, reads more than four times the second. ``BER_STATUS`` advancing by one window at a time with K = 2
    * - ``x-start``
      - 6 frames, every flop and RAM word of the design starting unknown
-     - the control outputs unknown before the first clock edge, and ``o_rx_tvalid``, ``o_rx_tlast``, ``o_rx_tuser``, ``o_tx_tready``, ``o_line_valid``, ``PREADY``, ``PSLVERR`` and ``o_irq`` known in every cycle after reset, every frame from lock on correct
+     - a control output unknown before the first clock edge, which shows the four-state start, and ``o_rx_tvalid``, ``o_rx_tlast``, ``o_rx_tuser``, ``o_tx_tready``, ``o_line_valid``, ``PREADY``, ``PSLVERR`` and ``o_irq`` known in every cycle after reset, every frame from lock on correct
 
 The design-review findings are covered as follows: 1 by ``full-rate``, ``bp-full`` and ``bp-937``, 2 by ``los-midframe`` and ``outer-burst``, 3 by ``circulant-bursts``, 4 by ``align-like`` and ``tx-align-like``, 5 by ``pass-budget``, 6 by ``los-relock``, 7 by the latency check of ``full-rate``, 8 by ``tx-restart`` and ``tx-cut``, 11 by ``crossing-decodes`` and 12 by ``gap-invariance`` and the AWGN runs of ``counters``.
 

@@ -1159,8 +1159,8 @@ module bfec_tb;
   localparam int unsigned TX_RESET_FRAME = 5;  // packet in which tx-reset resets the design
 
   // The channel BER steps up tenfold at a window boundary. Every window read over APB while the
-  // frames pass must hold the corrections the model made for its own frames, so the window
-  // that holds the step already shows it.
+  // frames pass must hold exactly the inner corrections the model made in its own frames, so
+  // the window that holds the step already shows it.
   task automatic test_ber_step(tb_cfg first);
     tb_apb_req req;
     logic [31:0] status;

@@ -276,7 +276,7 @@ package bfec_tb_tests_pkg;
       end
 
       "ber-step": begin
-        // 1e-3 up to a window boundary, 1e-2 from there on; the testbench places the step.
+        // 1e-3 up to a window boundary and 1e-2 from there on. The testbench places the step.
         cfg.seed = 159;
         cfg.frames = 18;
         cfg.pre_ber = 1.0e-3;
