@@ -247,7 +247,7 @@ Each case is a make target ``test-top-<case>``. The long throughput runs use ``T
      - ``align-like`` through the transmit path, the receiver starting at word 10 of frame 0
      - lock on frame 3 after the false hunt, every frame correct
    * - ``ber-step``
-     - 18 frames, AWGN at 1e-3 and from the ninth frame after lock on at 1e-2, a BER window of 4 frames, ``BER_STATUS``, ``BER_COUNT`` and ``BER_STATUS`` read as each window completes
+     - 18 frames, AWGN at 1e-3, and at 1e-2 from the eighth frame after the lock frame on, a BER window of 4 frames, ``BER_STATUS``, ``BER_COUNT`` and ``BER_STATUS`` read as each window completes
      - every window's ``BER_COUNT`` at least the inner corrections the model made in its own four frames and at most that plus the model's staircase flips and outer corrections of those frames and the eight before, so the third window, which starts with the step, reads more than four times the second. ``BER_STATUS`` advancing by one window at a time with K = 2
    * - ``x-start``
      - 6 frames, every flop and RAM word of the design starting unknown
