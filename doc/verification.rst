@@ -86,7 +86,7 @@ Each output frame is matched by content against the frames still pending, in ord
 
 So a noise-free test, and any impairment marked as recoverable, requires every frame to come out correct and unflagged.
 
-The model's frame-level receiver (``bfec_rx_push_word``, ``bfec_rx_pop_frame``) is fed every valid word the design gets, with the default configuration. It has no output buffer, so its frames are paired with the design's in order, skipping one model frame for each drop the scoreboard counted. Every pair must agree on ``tuser`` and on every payload bit, and on the multiframe counter when neither is flagged. At the end of a run the model is flushed, and a design frame without a model frame is an error.
+The model's frame-level receiver (``bfec_rx_push_word``, ``bfec_rx_pop_frame``) is fed every valid word the design gets, with the default configuration. Where a case needs it, the testbench also notes after every word the model's corrections frame by frame: the inner corrections of each frame as it enters the handoff, the staircase flips of the pass run at that step, and the outer corrections of each frame as it leaves. It has no output buffer, so its frames are paired with the design's in order, skipping one model frame for each drop the scoreboard counted. Every pair must agree on ``tuser`` and on every payload bit, and on the multiframe counter when neither is flagged. At the end of a run the model is flushed, and a design frame without a model frame is an error.
 
 A frame that the framer walk expects but the design never releases is an error, and the model's frame for it is skipped in the pairing, so that one missing frame does not shift every later pair. A frame lost in a reset of the receive path (below) must not come out at all.
 
@@ -100,7 +100,7 @@ Counters are compared once the input has ended and the output has been idle for 
 Transmit side and loopback
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-In the loopback cases an AXI4-Stream master offers each frame's payload to the transmit port as 239 beats, holds every beat until it is taken, and leaves out a beat at a set rate. The first packet is already offered before ``TX_EN`` is set, so a beat taken too early would show. Line words are taken with ``i_line_ready`` high at a set rate. Every 256 line words form a frame, which must equal bit for bit the line that ``bfec_tx_frame`` gives for the same payload, status byte, multiframe counter (0 at each stream start) and stream-start flag. The line frame then goes through the channel and the injector into ``i_llr`` like any other, one frame behind the line.
+In the loopback cases an AXI4-Stream master offers each frame's payload to the transmit port as 239 beats, holds every beat until it is taken, and leaves out a beat at a set rate. A test can send a frame's packet short, and then the frame's payload past its last beat is zero, or long, with filler beats after beat 238 that the transmit path must drop. The first packet is already offered before ``TX_EN`` is set, so a beat taken too early would show. Line words are taken with ``i_line_ready`` high at a set rate. Every 256 line words form a frame, which must equal bit for bit the line that ``bfec_tx_frame`` gives for the same payload, status byte, multiframe counter (0 at each stream start) and stream-start flag. The line frame then goes through the channel and the injector into ``i_llr`` like any other, one frame behind the line.
 
 In every cycle with ``i_rst_n`` low or ``TX_EN`` clear, ``o_tx_tready`` and ``o_line_valid`` must be low, and in the cases without the transmit path they must stay low throughout. When ``TX_EN`` is cleared in the middle of a packet, the source drops that packet and starts the next frame's packet once ``TX_EN`` is set again. The frames not fully sent on the line are then expected never to come out, and the receiver is given only whole line frames, because a frame cut short on the line is a loss of signal to it, which the loss cases cover.
 
@@ -111,10 +111,14 @@ Reset is driven by the per-cycle process, and every case drives its first LLR wo
 
 Clearing ``RX_EN`` is a ``CTRL`` write whose completion the master passes to the stimulus in its access phase. From the cycle in which the new value applies, the sink accepts only the beat that was already offered and one closing beat (``tlast`` and ``tuser`` set, ``tkeep`` all ones, zero data), words are no longer given to the model, and frames still in the receive path are marked lost. Setting ``RX_EN`` again is timed so that the word in the first cycle it applies carries the start of a frame. A new model instance takes the words from there on, and the framer walk restarts the hunt at that frame.
 
+The reset cases (``rx-disable``, ``reset-midtraffic`` and ``reset-one-cycle``) drive decoy words in the cycles whose word the port must drop: every cycle with ``i_rst_n`` low, and the cycles before ``RX_EN`` applies again, the access phase of its write included. A decoy is valid and holds the alignment word at lane 0 on a noise-free zero background. A decoy that the design took would start a hunt ahead of the real stream, miss 256 words later and delay the lock by one frame. The case therefore checks the lock frame against the word of the first cycle after the reset, which must be taken, and checks that the last decoy went in the cycle before.
+
+In the transmit cases ``o_tx_tready`` and ``o_line_valid`` must be low in every cycle unless ``TX_EN`` was set in that cycle and in the one before, so they can rise two cycles after the access phase of the write that sets it at the earliest.
+
 Watchdog, reset and latency
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A run fails when no beat is accepted for a set number of cycles (8,000 by default, more where the test stops the input for long). The design starts from a random state of every flop below ``bfec_top``, and reset is held for 8 cycles. Assertions are on. Besides the handshake assertions of the sink, four concurrent assertions watch the register port and reset:
+A run fails when no beat is accepted for a set number of cycles (8,000 by default, more where the test stops the input for long). The design starts from a random state of every flop below ``bfec_top``, except in ``x-start``, which runs in four states with every flop and RAM word unknown. Reset is held for 8 cycles. Assertions are on. Besides the handshake assertions of the sink, four concurrent assertions watch the register port and reset:
 
 - ``PREADY`` is high exactly in the cycle after a setup phase, with ``i_rst_n`` high in both cycles,
 - ``PRDATA`` and ``PSLVERR`` are known whenever ``PREADY`` is high,
@@ -213,8 +217,11 @@ Each case is a make target ``test-top-<case>``. The long throughput runs use ``T
      - 18 frames, ``tready`` low one cycle in eight. ``RX_EN`` cleared in frame 10 in the middle of an output packet with a beat waiting, and set again so that the word holding the start of frame 12 goes in the first cycle it applies
      - the waiting beat and one closing beat, then nothing until relock, ``RX_STATE`` clear meanwhile, lock on frame 13, every frame after relock correct
    * - ``reset-midtraffic``
-     - 12 frames, ``i_rst_n`` low for 8 cycles in the middle of an output packet, then a new stream with frame 0 at lane 0 of the word in the first cycle after reset
-     - frames out before the reset correct, registers at their reset values in the first cycle after it, lock on frame 1 of the new stream, every frame from there on correct
+     - 12 frames, ``i_rst_n`` low for 8 cycles in the middle of an output packet with decoys in every reset cycle, then a new stream with frame 0 at lane 0 of the word in the first cycle after reset
+     - frames out before the reset correct, ``o_rx_tvalid`` low from the cycle after the first reset cycle up to the first cycle after reset, every register at its reset value in reads back to back from the first cycle after it, lock on frame 1 of the new stream, every frame from there on correct
+   * - ``reset-one-cycle``
+     - as ``reset-midtraffic`` with ``i_rst_n`` low for a single cycle
+     - as ``reset-midtraffic``
    * - ``irq-loss``
      - 14 frames, loss of signal over exactly frames 5 to 8, ``IRQ_ENABLE.LOSS`` set
      - ``o_irq`` low until the missed alignment word of frame 8 and high within 64 cycles of it, then cleared in the cycle after a write of 1 with the byte strobe and not by other writes. Relock on frame 10 sets ``LOCK``, which raises ``o_irq`` only once enabled. At every ``IRQ_STATUS`` read ``o_irq`` equals the enabled status bits
@@ -230,9 +237,21 @@ Each case is a make target ``test-top-<case>``. The long throughput runs use ``T
    * - ``tx-cut``
      - 14 frames through the transmit path, ``TX_EN`` cleared at beat 100 or later of frame 6's packet with a line frame part-way out, and set again
      - the frames not fully sent are abandoned, frame 7 opens a new stream (start field set, counter 0) from its first beat, the receiver stays locked, every frame it gets is correct
+   * - ``tx-counters``
+     - 12 frames through the transmit path, payload beats offered 90% of cycles, ``i_line_ready`` high 95%. The packets of frames 3, 4 and 7 are short (1, 238 and 120 beats) and those of frames 6 and 9 long (240 and 300 beats), ``IRQ_ENABLE.TX_LEN`` set
+     - every line frame bit-exact with the model's transmitter for the padded or cut payload, every received frame correct, ``o_irq`` low until the first short packet is offered and high by the end, ``CNT_TX_FRAME`` equal to the line frames taken, ``CNT_TX_SHORT`` and ``CNT_TX_LONG`` equal to the packets sent short and long and ``CNT_TX_LEN_ERR`` to their sum, ``IRQ_STATUS.TX_LEN`` set and cleared by a write of 1, and a clear of ``CNT_TX_SHORT`` leaving the other two
+   * - ``tx-reset``
+     - 10 frames through the transmit path, ``i_rst_n`` low for 8 cycles at beat 100 or later of frame 5's packet with a line frame part-way out, then ``TX_STATUS`` and ``CTRL`` written from the first cycle after reset and a new stream
+     - ``o_tx_tready`` and ``o_line_valid`` low from the first reset cycle until two cycles after ``TX_EN`` applies, every line frame of the new stream bit-exact with the model's transmitter, every received frame correct
    * - ``tx-align-like``
      - ``align-like`` through the transmit path, the receiver starting at word 10 of frame 0
      - lock on frame 3 after the false hunt, every frame correct
+   * - ``ber-step``
+     - 18 frames, AWGN at 1e-3, and at 1e-2 from the eighth frame after the lock frame on, a BER window of 4 frames, ``BER_STATUS``, ``BER_COUNT`` and ``BER_STATUS`` read as each window completes
+     - every window's ``BER_COUNT`` at least the inner corrections the model made in its own four frames and at most that plus the model's staircase flips and outer corrections of those frames and the eight before, so the third window, which starts with the step, reads more than four times the second. ``BER_STATUS`` advancing by one window at a time with K = 2
+   * - ``x-start``
+     - 6 frames, every flop and RAM word of the design starting unknown
+     - a control output unknown before the first clock edge, which shows the four-state start, and ``o_rx_tvalid``, ``o_rx_tlast``, ``o_rx_tuser``, ``o_tx_tready``, ``o_line_valid``, ``PREADY``, ``PSLVERR`` and ``o_irq`` known in every cycle after reset, every frame from lock on correct
 
 The design-review findings are covered as follows: 1 by ``full-rate``, ``bp-full`` and ``bp-937``, 2 by ``los-midframe`` and ``outer-burst``, 3 by ``circulant-bursts``, 4 by ``align-like`` and ``tx-align-like``, 5 by ``pass-budget``, 6 by ``los-relock``, 7 by the latency check of ``full-rate``, 8 by ``tx-restart`` and ``tx-cut``, 11 by ``crossing-decodes`` and 12 by ``gap-invariance`` and the AWGN runs of ``counters``.
 
@@ -364,19 +383,62 @@ We ran the 33 cases with ``make -k -j3`` and the target of each case, on a share
 
 With ``make -k -j3 test-top-full-rate test-top-bp-full test-top-bp-937 TOP_LONG_FRAMES=110``, ``full-rate`` released 108 frames, all correct, each with a latency of 1,644 cycles, ``bp-937`` released 108 frames with no loss, and ``bp-full`` released 101 frames and dropped 7 whole frames, the first at frame 16. Each took about 150 s.
 
+Reset, transmit and BER cases
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After the path resets became registered, the transmit counters were added and the BER window moved to the handoff, we ran the cases below with their own targets, two or three at a time, at a machine load of 50 to 80. The other cases were not run again against that design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 10 58
+
+   * - Case
+     - Result
+     - Time (s)
+     - Note
+   * - ``reset-midtraffic``, ``rx-disable``
+     - pass
+     - 131, 167
+     - lock on frame 1 of the new stream and on frame 13, so the word of the first cycle after each receive reset was taken and no decoy was
+   * - ``reset-one-cycle``
+     - fail
+     - 77
+     - the ports behave as specified and every frame is correct, but four design assertions fire (below)
+   * - ``x-start``
+     - fail
+     - 99
+     - the control outputs are known in all 2,951 cycles after reset and every frame is correct, but eight design assertions fire at the first clock edge (below)
+   * - ``tx-counters``, ``tx-reset``
+     - pass
+     - 117, 70
+     - 20 and 17 line frames bit-exact with the model, 3 short and 2 long packets counted, ``o_tx_tready`` first high 2 cycles after ``TX_EN`` applies
+   * - ``ber-step``
+     - pass
+     - 124
+     - ``BER_COUNT`` 1,070 and 1,081 in the two windows before the step, equal to the model's inner corrections, and 10,530 and 10,828 in the two after it, against 10,205 and 10,180 inner corrections
+   * - ``counters``, ``apb-access``, ``irq-loss``, ``noise-free``
+     - pass
+     - 91 to 182
+     -
+   * - ``loopback``, ``loopback-awgn``, ``tx-restart``, ``tx-cut``, ``tx-align-like``
+     - pass
+     - 100 to 184
+     -
+
 Failures
 ~~~~~~~~
 
+The ``counters``, ``rx-disable``, ``reset-midtraffic`` and ``tx-cut`` failures of the full run above no longer occur in these runs.
+
 - ``circulant-burst``. Inverting all 32 information bits of one circulant gives another inner codeword with every check satisfied, so the burst rule does not fire and the 32 wrong bits leave the inner decoder saturated and reliable. With ``REL_CFG.THRESH`` at its reset value of 24 the column codes that would correct them are vetoed, and frames 6 and 7 come out flagged, in the design and in the model. With ``TOP_ARGS=+rel_thresh=64``, where no bit is reliable, the case passes in both. It stays as it is until the architecture settles whether this burst must be recovered.
-- ``counters``. In the AWGN runs (seed 161, stream from LLR 2,637 of frame 0, lock on frame 2), ``TOP_ARGS=+trace_window`` shows the first difference in the pass of block 4. There the model refuses 3 candidates and the design none, and the design has flipped 357 bits where the model has 351. The flip counts meet again after block 6. The design counts stale decodes in the passes of blocks 4 (2) and 10 (1), the model in those of blocks 4 (2), 5, 6 and 10 (1 each). Every output payload and flag is equal in both.
-- ``rx-disable``. ``RX_EN`` is cleared from cycle 2,632, with beat 177 of a packet waiting since cycle 2,631. The sink takes it in cycle 2,632, and in cycle 2,633 the design offers data beat 178 before the closing beat. ``RX_EN`` is set again from cycle 3,079, whose word holds the start of frame 12 at lane 541 and its whole alignment word. The design locks on frame 14 and the model on frame 13.
-- ``reset-midtraffic``. ``i_rst_n`` is low in cycles 2,718 to 2,725. The new stream's frame 0 starts at lane 0 of the word in cycle 2,726, the first after reset. The model locks on frame 1 and the design on frame 2, so the design did not see that word. With the ``rx-disable`` results, the receive path appears to enter and leave reset one cycle after the cycle the specification gives.
-- ``tx-cut``. ``TX_EN`` is cleared from cycle 1,662, with 99 words of line frame 6 sent. After ``TX_EN`` is set again, the first line word is word 99 of the abandoned frame 6, and frame 7 (stream start, counter 0) follows one word late. Every later line frame is shifted by one word, so the receiver loses lock once and relocks, and the frames it releases meanwhile are flagged.
+- ``reset-one-cycle``. With ``i_rst_n`` low in cycle 2,548 only, ``bfec_regs_cnt`` ``a_monotonic`` fires at the end of cycle 2,549, and ``bfec_framer_lock`` ``a_offset_held`` and ``bfec_rx_out_axi`` ``a_tvalid_held`` and ``a_beat_stable`` at the end of cycle 2,550. Each compares a value with its ``$past`` across the reset, and its disable condition never sees the reset low at a clock tick when the pulse lasts one cycle. The testbench's own ``a_rx_hold`` had the same fault and now samples ``rst_n`` in its antecedent.
+- ``x-start``. At the first clock edge, with ``i_rst_n`` low, ``a_no_x_ctrl`` of the eight RAM wrappers of the output buffer reports an unknown RAM control. The case passed before the path resets became registered, and the registered copy of the reset is itself unknown in that cycle.
 
 Not checked yet
 ---------------
 
 - A counter reaching 0xFFFFFFFF, ``IRQ_STATUS.SATURATED``, and the simultaneous requests of the register specification that need an event in an exact cycle (a counter cleared in the cycle it counts, a ``BER_CFG`` write at the end of a window). The testbench does not see the internal event timing that these need.
-- ``OVERLOAD``, ``MFC_JUMP``, ``CHK_FAIL`` and ``TX_LEN`` as interrupts, and transmit packets that are short or long, with ``i_tx_tkeep`` bytes low, or whose status byte changes between packets.
-- A global reset while the transmit path runs, and the receiver's view of a line frame cut short by ``TX_EN``.
+- ``OVERLOAD``, ``MFC_JUMP`` and ``CHK_FAIL`` as interrupts, and transmit packets with ``i_tx_tkeep`` bytes low or whose status byte changes between packets.
+- The receiver's view of a line frame cut short by ``TX_EN`` or by a reset.
 - ``RX_EN`` cleared between output packets, where no closing beat is due.
+- The last word the LLR port takes before a receive reset (the word of the cycle before ``i_rst_n`` falls, or of the access phase of the write that clears ``RX_EN``). The frame it belongs to is discarded, so the word cannot be seen at the ports. Only the words that must be dropped after it are checked, by the decoys.

@@ -30,6 +30,7 @@ module bfec_regs_reset_tb;
   logic i_fr_ev_slip;
 
   logic [$clog2(CW_PER_CYCLE*INNER_K+1)-1:0] i_ho_ev_inner_corr;
+  logic i_ho_ev_frame;
   logic [$clog2(DECODERS*SC_T+1)-1:0] i_sw_ev_flips;
   logic [$clog2(DECODERS+1)-1:0] i_sw_ev_veto;
   logic [$clog2(DECODERS+1)-1:0] i_sw_ev_stale;
@@ -45,9 +46,12 @@ module bfec_regs_reset_tb;
   logic [MFC_W-1:0] i_ro_hdr_mfc;
   logic [STATUS_W-1:0] i_ro_hdr_status;
 
-  logic i_tx_ev_len_err;
+  logic i_tx_ev_frame;
+  logic i_tx_ev_len_short;
+  logic i_tx_ev_len_long;
 
   rx_cfg_t o_rx_cfg;
+  logic o_rx_en_nxt;
   logic o_tx_en;
   logic [STATUS_W-1:0] o_tx_status;
   logic o_irq;
@@ -73,6 +77,7 @@ module bfec_regs_reset_tb;
       .i_fr_ev_loss(i_fr_ev_loss),
       .i_fr_ev_slip(i_fr_ev_slip),
       .i_ho_ev_inner_corr(i_ho_ev_inner_corr),
+      .i_ho_ev_frame(i_ho_ev_frame),
       .i_sw_ev_flips(i_sw_ev_flips),
       .i_sw_ev_veto(i_sw_ev_veto),
       .i_sw_ev_stale(i_sw_ev_stale),
@@ -86,8 +91,11 @@ module bfec_regs_reset_tb;
       .i_ro_ev_mfc_jump(i_ro_ev_mfc_jump),
       .i_ro_hdr_mfc(i_ro_hdr_mfc),
       .i_ro_hdr_status(i_ro_hdr_status),
-      .i_tx_ev_len_err(i_tx_ev_len_err),
+      .i_tx_ev_frame(i_tx_ev_frame),
+      .i_tx_ev_len_short(i_tx_ev_len_short),
+      .i_tx_ev_len_long(i_tx_ev_len_long),
       .o_rx_cfg(o_rx_cfg),
+      .o_rx_en_nxt(o_rx_en_nxt),
       .o_tx_en(o_tx_en),
       .o_tx_status(o_tx_status),
       .o_irq(o_irq)
@@ -107,13 +115,14 @@ module bfec_regs_reset_tb;
       $isunknown(o_tx_en),
       $isunknown(o_tx_status),
       $isunknown(o_irq),
-      1'b0
+      $isunknown(o_rx_en_nxt)
     };
     checks++;
     if (unknown != '0) begin
       errors++;
-      $error("%s: unknown outputs (pready pslverr prdata rx_cfg tx_en tx_status irq) = %b at %t",
-             phase, unknown[7:1], $realtime);
+      $error(
+          "%s: unknown outputs (pready pslverr prdata rx_cfg tx_en tx_status irq rx_en_nxt) = %b at %t",
+          phase, unknown[7:1], $realtime);
     end
   endtask
 
@@ -134,6 +143,7 @@ module bfec_regs_reset_tb;
     i_fr_ev_loss = 1'b0;
     i_fr_ev_slip = 1'b0;
     i_ho_ev_inner_corr = '0;
+    i_ho_ev_frame = 1'b0;
     i_sw_ev_flips = '0;
     i_sw_ev_veto = '0;
     i_sw_ev_stale = '0;
@@ -145,7 +155,9 @@ module bfec_regs_reset_tb;
     i_ro_ev_frame_drop = 1'b0;
     i_ro_ev_chk_fail = 1'b0;
     i_ro_ev_mfc_jump = 1'b0;
-    i_tx_ev_len_err = 1'b0;
+    i_tx_ev_frame = 1'b0;
+    i_tx_ev_len_short = 1'b0;
+    i_tx_ev_len_long = 1'b0;
     i_rst_n = 1'b1;
 
     repeat (IDLE_CYCLES) begin

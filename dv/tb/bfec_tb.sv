@@ -107,6 +107,13 @@ module bfec_tb;
   int unsigned own_errors = 0;
   longint unsigned own_checks = 0;
   longint unsigned signature[$];  // payload hash and flag of every output frame of a run
+  longint last_decoy_cycle = -1;
+  longint rx_on_cycle = -1;  // first cycle with RX_EN set again
+  bit track_corrections = 0;  // the model's corrections are noted frame by frame
+  bit known_check = 0;  // control outputs must be known in every cycle out of reset
+  bit unknown_at_start = 0;  // and were unknown before the first clock edge
+  longint unsigned known_cycles = 0;
+  int unsigned unknown_cycles = 0;
 
   // PER CYCLE: reset, drive a word, take a beat, watch for progress
   always @(posedge clk) begin
@@ -150,17 +157,24 @@ module bfec_tb;
       if (!driver.waiting() && !driver.paused() && driver.valid_next()) begin
         driver.next_word(word, ended, aligned);
         if (feed_model) board.model.push(word);
+        if (feed_model && track_corrections) board.model.note_corrections();
         llr_valid <= 1'b1;
         llr_word  <= word;
         if (ended >= 0) source.frames[ended].last_input_cycle = cycle + 1;
         if (aligned >= 0) source.frames[aligned].aw_cycle = cycle + 1;
+      end else if (cfg.decoys && driver.paused()) begin
+        llr_valid <= 1'b1;
+        llr_word  <= decoy_word();
+        last_decoy_cycle = cycle + 1;
       end else begin
         llr_valid <= 1'b0;
         driver.gaps++;
       end
       rx_tready <= sink.ready_next(cycle + 1);
     end else begin
-      llr_valid <= 1'b0;
+      llr_valid <= running && cfg.decoys;
+      llr_word  <= decoy_word();
+      if (running && cfg.decoys) last_decoy_cycle = cycle + 1;
       rx_tready <= 1'b0;
     end
 
@@ -273,6 +287,7 @@ module bfec_tb;
         sink.receive_off(req.access_cycle + 1);
       end
       APB_RX_ON: begin
+        rx_on_cycle = req.access_cycle + 1;
         sink.receive_on();
         board.restart_model();
         feed_model = 1;
@@ -531,6 +546,7 @@ module bfec_tb;
     logic [31:0] counts[CNT_COUNT];
     logic [31:0] no_gap_counts[CNT_COUNT];
     longint unsigned windows;
+    longint unsigned frames_in;
     logic [31:0] ber_status;
     logic [31:0] irq_status;
     logic [31:0] rx_state;
@@ -574,8 +590,10 @@ module bfec_tb;
     reg_expect(REG_RX_STATE, rx_state, "idle output");
     reg_expect(REG_RX_HEADER, (cfg.status << 16) | 32'(board.last_mfc), "idle output");
 
-    // BER windows of four output frames, all without a correction
-    windows = sink.last_beats / 4;
+    // BER windows of four frames counted at the handoff, all without a correction. The model's
+    // handoff, like the design's, holds the last frame in for its next neighbour.
+    frames_in = bfec_rx_counter(MODEL_FRAMES_IN);
+    windows = frames_in > 0 ? (frames_in - 1) / 4 : 0;
     ber_status = windows > 0 ? 32'((windows % 256) << 16) | BER_STATUS_VALID | 32'd2 : '0;
     reg_expect(REG_BER_STATUS, ber_status, "idle output");
     reg_expect(REG_BER_COUNT, 0, "idle output");
@@ -881,21 +899,29 @@ module bfec_tb;
     $display("[%0d] %s: RX_EN set, from cycle %0d on, whose word holds the start of frame %0d",
              cycle, cfg.name, cycle + 2, cfg.rx_on_frame);
     run_to_end();
+    check_relock(cfg.rx_on_frame, rx_on_cycle, "RX_EN applies");
     check(sink.closed == 1, $sformatf("%0d packets closed early, 1 expected", sink.closed));
     end_pass();
   endtask
 
-  // A global reset in an output packet, and a new stream from the first cycle after it.
+  // A global reset in an output packet, and a new stream whose first alignment word goes in
+  // at lane 0 in the first cycle after it, while the reset cycles carry decoy words.
   task automatic test_reset_midtraffic(tb_cfg first);
     tb_apb_req reqs[$];
+    logic [11:0] addr;
+    reg_access_e access;
+    logic [31:0] reset_value;
+    logic [31:0] writable;
     start_pass(first);
     wait_frames_out(2);
     while (!watchdog_fired && !(sink.beat_count >= 60 && sink.beat_count <= 180 &&
                                 driver.pos >= 100 * LANES))
       @(negedge clk);
-    reset_left = RESET_CYCLES;
-    $display("[%0d] %s: reset in beat %0d of an output packet and word %0d of frame %0d", cycle,
-             cfg.name, sink.beat_count, driver.pos / LANES, driver.current.index);
+    reset_left = cfg.reset_cycles;
+    $display(
+        "[%0d] %s: reset of %0d cycles in beat %0d of an output packet and word %0d of frame %0d",
+        cycle, cfg.name, cfg.reset_cycles, sink.beat_count, driver.pos / LANES,
+        driver.current.index);
 
     // the old stream's last cycle has been sampled by now
     @(negedge clk);
@@ -903,27 +929,24 @@ module bfec_tb;
     close_pass();
 
     new_pass(after_reset_config(first));
-    reqs.push_back(apb_req(0, REG_CTRL, '0, '0));
-    reqs.push_back(apb_req(0, REG_CNT_FRAME_OUT, '0, '0));
-    reqs.push_back(apb_req(0, REG_CNT_LOCK, '0, '0));
-    reqs.push_back(apb_req(0, REG_IRQ_STATUS, '0, '0));
+    for (int unsigned i = 0; i < REG_COUNT; i++) begin
+      reg_info(i, addr, access, reset_value, writable);
+      reqs.push_back(apb_req(0, addr, '0, '0));
+    end
     foreach (reqs[i]) apb_post(reqs[i]);
     do @(negedge clk); while (reset_left > 0 || rst_n !== 1'b1);
     announce();
     apb_wait(reqs[$]);
-    foreach (reqs[i]) check_response(reqs[i], 0);
     check(reqs[0].setup_cycle == reset_release_cycle,
           "first read not in the first cycle after reset");
-    check(reqs[0].rdata === CTRL_RX_EN, $sformatf("CTRL reads %h after reset", reqs[0].rdata));
-    check(reqs[1].rdata === '0, $sformatf("CNT_FRAME_OUT reads %0d after reset", reqs[1].rdata));
-    check(reqs[2].rdata === '0, $sformatf("CNT_LOCK reads %0d after reset", reqs[2].rdata));
-    check(reqs[3].rdata === '0, $sformatf("IRQ_STATUS reads %h after reset", reqs[3].rdata));
-    check(source.frames[0].aw_cycle == reset_release_cycle, $sformatf(
-          "the new stream's first word went in cycle %0d, reset ended before cycle %0d",
-          source.frames[0].aw_cycle,
-          reset_release_cycle
-          ));
+    foreach (reqs[i]) begin
+      reg_info(i, addr, access, reset_value, writable);
+      check_response(reqs[i], 0);
+      check(reqs[i].rdata === reset_value, $sformatf(
+            "%s reads %h after reset, reset value %h", reg_name(addr), reqs[i].rdata, reset_value));
+    end
     run_to_end();
+    check_relock(0, reset_release_cycle, "reset ended");
     end_pass();
   endtask
 
@@ -949,6 +972,37 @@ module bfec_tb;
     check(req.irq_at_setup === |(status & enable), $sformatf(
           "o_irq %b with IRQ_STATUS %h and IRQ_ENABLE %h", req.irq_at_setup, status, enable));
   endtask
+
+  // The word of the first cycle after a receive reset holds a whole alignment word and the
+  // word before it a decoy, so the framer locks N_LOCK-1 frames after that alignment word only
+  // when the port took exactly the first word and no decoy. Cases without decoys skip it.
+  function automatic void check_relock(int unsigned frame, longint first_cycle, string after);
+    int relock;
+    if (!cfg.decoys) return;
+    relock = -1;
+    for (int unsigned k = frame; k < source.frames.size() && relock < 0; k++)
+    if (source.frames[k].released) relock = int'(k);
+    check(source.frames[frame].aw_cycle == first_cycle, $sformatf(
+          "the alignment word of frame %0d went in in cycle %0d, %s in cycle %0d",
+          frame,
+          source.frames[frame].aw_cycle,
+          after,
+          first_cycle
+          ));
+    check(last_decoy_cycle == first_cycle - 1, $sformatf(
+          "the last decoy word went in in cycle %0d, %s in cycle %0d",
+          last_decoy_cycle,
+          after,
+          first_cycle
+          ));
+    check(relock == int'(frame + N_LOCK_DEF - 1), $sformatf(
+          "first frame out is %0d, the alignment word of frame %0d in cycle %0d gives lock on %0d",
+          relock,
+          frame,
+          first_cycle,
+          frame + N_LOCK_DEF - 1
+          ));
+  endfunction
 
   task automatic wait_aw(int unsigned frame, int unsigned margin);
     while (!watchdog_fired && !(source.frames.size() > frame && source.frames[frame].aw_cycle >= 0 &&
@@ -1040,10 +1094,187 @@ module bfec_tb;
              tx.first_ready - tx.enable_cycle);
     check(tx.captured >= cfg.frames, $sformatf(
           "%0d line frames sent for %0d frames checked", tx.captured, cfg.frames));
-    reg_expect(REG_CNT_TX_LEN_ERR, '0, "whole packets");
+    reg_expect(REG_CNT_TX_LEN_ERR, short_packets() + long_packets(), "the packets sent");
     if (cfg.quiet > 0)
       reg_expect(REG_RX_HEADER, (cfg.status << 16) | 32'(board.last_mfc), "idle output");
     end_pass();
+  endtask
+
+  function automatic int unsigned short_packets();
+    int unsigned count = 0;
+    for (int unsigned k = 0; k < source.tx_next; k++)
+    if (cfg.packet_beats(k) < BEATS_PER_FRAME) count++;
+    return count;
+  endfunction
+
+  function automatic int unsigned long_packets();
+    int unsigned count = 0;
+    for (int unsigned k = 0; k < source.tx_next; k++)
+    if (cfg.packet_beats(k) > BEATS_PER_FRAME) count++;
+    return count;
+  endfunction
+
+  // Short and long packets on the transmit port, counted apart and together, with
+  // IRQ_STATUS.TX_LEN raising o_irq. The counts are those of the packets the testbench sent.
+  task automatic test_tx_counters(tb_cfg first);
+    int unsigned first_bad;
+    logic [31:0] status;
+    start_loopback(first);
+    first_bad = source.limit;
+    foreach (cfg.tx_beats[k]) if (k < first_bad) first_bad = k;
+    irq_write(REG_IRQ_ENABLE, IRQ_TX_LEN, 4'hf, 1'b0, 1'b0);
+    irq_rise = -1;
+
+    // whole packets up to the first wrong one raise nothing
+    while (!watchdog_fired && !(tx.packet != null && tx.packet.index == first_bad)) @(negedge clk);
+    check(irq_rise < 0, $sformatf(
+          "o_irq rose in cycle %0d, before packet %0d, the first of a wrong length, was offered",
+          irq_rise,
+          first_bad
+          ));
+    run_to_end();
+
+    check(short_packets() > 0 && long_packets() > 0,
+          "tx-counters: the stimulus holds no short or no long packet");
+    reg_expect(REG_CNT_TX_FRAME, tx.captured, "line frames sent");
+    reg_expect(REG_CNT_TX_SHORT, short_packets(), "short packets sent");
+    reg_expect(REG_CNT_TX_LONG, long_packets(), "long packets sent");
+    check(irq_rise >= 0, "o_irq never rose with IRQ_ENABLE.TX_LEN set");
+    irq_status_read(IRQ_TX_LEN, status);
+    check(status[10] === 1'b1, $sformatf("IRQ_STATUS %h after length errors", status));
+    irq_write(REG_IRQ_STATUS, IRQ_TX_LEN, 4'h2, 1'b1, 1'b0);
+
+    // a counter cleared while the path is idle reads zero, the others keep counting
+    reg_write(REG_CNT_TX_SHORT, '0);
+    reg_expect(REG_CNT_TX_SHORT, '0, "after a clear");
+    reg_expect(REG_CNT_TX_LONG, long_packets(), "after a clear of CNT_TX_SHORT");
+    reg_expect(REG_CNT_TX_LEN_ERR, short_packets() + long_packets(),
+               "after a clear of CNT_TX_SHORT");
+    finish_loopback();
+  endtask
+
+  localparam logic [3:0] BER_STEP_K = 4'd2;  // windows of four frames
+  localparam int unsigned BER_STEP_WINDOW = 2;  // window that starts with the step
+  localparam real BER_STEP_HIGH = 1.0e-2;
+  localparam int unsigned TX_RESET_FRAME = 5;  // packet in which tx-reset resets the design
+
+  // The channel BER steps up tenfold at a window boundary. Every window read over APB while the
+  // frames pass must hold exactly the inner corrections the model made in its own frames, so
+  // the window that holds the step already shows it.
+  task automatic test_ber_step(tb_cfg first);
+    tb_apb_req req;
+    logic [31:0] status;
+    logic [31:0] count;
+    logic [31:0] again;
+    logic [7:0] windows;
+    longint unsigned totals[$];
+    int unsigned step;
+
+    new_pass(first);
+    running = 1;
+    track_corrections = 1;
+    req = new(1, REG_BER_CFG, BER_STEP_K, 4'hf);
+    apb_post(req);
+    reset_design(RESET_CYCLES);
+    announce();
+    apb_wait(req);
+    check_response(req, 0);
+
+    // the step, once the frame before it has been built
+    step = source.lock_frame + BER_STEP_WINDOW * (1 << BER_STEP_K);
+    while (!watchdog_fired && source.next_frame < step) @(negedge clk);
+    cfg.pre_ber = BER_STEP_HIGH;
+    $display("[%0d] %s: channel BER %g from frame %0d on", cycle, cfg.name, cfg.pre_ber, step);
+
+    // every window as it completes
+    windows = 0;
+    while (!watchdog_fired && !board.finished()) begin
+      repeat (32) @(negedge clk);
+      reg_read(REG_BER_STATUS, status);
+      if (status[23:16] == windows) continue;
+      reg_read(REG_BER_COUNT, count);
+      reg_read(REG_BER_STATUS, again);
+      check(again === status, $sformatf(
+            "BER_STATUS %h changed to %h while BER_COUNT was read", status, again));
+      check(status[23:16] == windows + 8'd1 && status[3:0] == BER_STEP_K && status[8] === 1'b1,
+            $sformatf("BER_STATUS %h after window %0d", status, windows));
+      windows = status[23:16];
+      totals.push_back(count);
+    end
+    run_to_end();
+
+    // Window w holds model frames 2^K w to 2^K (w+1) - 1, with exactly their inner
+    // corrections. Staircase flips and outer corrections count when they happen, so a window
+    // also holds some of those of its own frames and of the eight before them.
+    check(totals.size() > BER_STEP_WINDOW, $sformatf(
+          "%0d windows completed, the step is in window %0d", totals.size(), BER_STEP_WINDOW));
+    foreach (totals[w]) begin
+      longint unsigned inner;
+      longint unsigned later;
+      int unsigned first_frame;
+      int unsigned last_frame;
+      first_frame = w * (1 << BER_STEP_K);
+      last_frame  = first_frame + (1 << BER_STEP_K) - 1;
+      if (last_frame + 2 > board.model.outer_of.size()) break;
+      inner = 0;
+      later = 0;
+      for (int unsigned k = first_frame; k <= last_frame; k++) inner += board.model.inner_of[k];
+      for (int k = int'(first_frame) - 8; k <= int'(last_frame) + 1; k++)
+      if (k >= 0) later += board.model.flips_at[k] + board.model.outer_of[k];
+      $display(
+          "%s: window %0d (frames %0d to %0d): BER_COUNT %0d, model inner %0d, later stages up to %0d",
+          cfg.name, w, source.lock_frame + first_frame, source.lock_frame + last_frame, totals[w],
+          inner, later);
+      check(totals[w] >= inner && totals[w] <= inner + later, $sformatf(
+            "window %0d: BER_COUNT %0d, the model made %0d inner corrections in its frames and up to %0d later",
+            w,
+            totals[w],
+            inner,
+            later
+            ));
+    end
+    check(
+        totals.size() > BER_STEP_WINDOW && totals[BER_STEP_WINDOW] > 4 * totals[BER_STEP_WINDOW-1],
+        "the window that holds the step does not show it");
+    end_pass();
+    track_corrections = 0;
+  endtask
+
+  // A global reset while the transmit path sends, in the middle of a packet and of a line
+  // frame. TX_EN is set again in the first cycle after reset, and a new stream follows.
+  task automatic test_tx_reset(tb_cfg first);
+    tb_cfg next;
+    tb_apb_req reqs[$];
+    start_loopback(first);
+    while (!watchdog_fired && !(tx.packet != null && tx.packet.index == TX_RESET_FRAME &&
+                                tx.beat >= 100 && tx.words >= 16))
+      @(negedge clk);
+    reset_left = RESET_CYCLES;
+    $display("[%0d] %s: reset in beat %0d of packet %0d with %0d words of line frame %0d sent",
+             cycle, cfg.name, tx.beat, tx.packet.index, tx.words, tx.captured);
+
+    // the old stream's last cycle has been sampled by now
+    @(negedge clk);
+    board.discard_pending(source.limit);
+    close_pass();
+
+    next = test_config(first.name, first.frames);
+    next.seed = first.seed + 10;
+    new_pass(next);
+    reqs.push_back(apb_req(1, REG_TX_STATUS, cfg.status, 4'hf));
+    reqs.push_back(apb_req(1, REG_CTRL, CTRL_RX_EN | CTRL_TX_EN, 4'hf));
+    reqs[1].action = APB_TX_ON;
+    foreach (reqs[i]) apb_post(reqs[i]);
+    do @(negedge clk); while (reset_left > 0 || rst_n !== 1'b1);
+    announce();
+    apb_wait(reqs[$]);
+    foreach (reqs[i]) check_response(reqs[i], 0);
+    check(reqs[0].setup_cycle == reset_release_cycle, $sformatf(
+          "TX_STATUS write set up in cycle %0d, reset ended before cycle %0d",
+          reqs[0].setup_cycle,
+          reset_release_cycle
+          ));
+    finish_loopback();
   endtask
 
   task automatic test_loopback(tb_cfg first);
@@ -1100,6 +1331,18 @@ module bfec_tb;
       "irq-loss": test_irq_loss(first);
       "loopback", "loopback-awgn", "tx-align-like": test_loopback(first);
       "tx-restart", "tx-cut": test_tx_restart(first);
+      "tx-counters": test_tx_counters(first);
+      "reset-one-cycle": test_reset_midtraffic(first);
+      "ber-step": test_ber_step(first);
+      "tx-reset": test_tx_reset(first);
+      "x-start": begin
+        known_check = 1;
+        run_pass(first);
+        $display("%s: control outputs checked in %0d cycles out of reset, unknown in %0d", name,
+                 known_cycles, unknown_cycles);
+        check(unknown_at_start,
+              "x-start: the control outputs were known before the first clock edge");
+      end
       default: run_pass(first);
     endcase
 
@@ -1113,10 +1356,42 @@ module bfec_tb;
     $finish;
   end
 
+  // KNOWN CONTROL OUTPUTS
+  initial begin
+    #(CLK_PERIOD / 4);
+    unknown_at_start = $isunknown({rx_tvalid, tx_tready, line_valid, pready, irq});
+  end
+
+  always @(posedge clk) begin
+    logic [7:0] control;
+    if (known_check && rst_n === 1'b1) begin
+      control = {rx_tvalid, rx_tlast, rx_tuser, tx_tready, line_valid, pready, pslverr, irq};
+      known_cycles++;
+      own_checks++;
+      if ($isunknown(control)) begin
+        unknown_cycles++;
+        own_errors++;
+        if (unknown_cycles <= 8)
+          $error(
+              "%0d cycles after reset: o_rx_tvalid %b, o_rx_tlast %b, o_rx_tuser %b, o_tx_tready %b, o_line_valid %b, o_pready %b, o_pslverr %b, o_irq %b",
+              known_cycles,
+              control[7],
+              control[6],
+              control[5],
+              control[4],
+              control[3],
+              control[2],
+              control[1],
+              control[0]
+          );
+      end
+    end
+  end
+
   // ASSERTIONS
   a_rx_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !running)
-    rx_tvalid && !rx_tready |=> rx_tvalid && $stable(
+    rst_n && rx_tvalid && !rx_tready |=> rx_tvalid && $stable(
       rx_tdata
   ) && $stable(
       rx_tkeep

@@ -21,6 +21,15 @@ package bfec_tb_tests_pkg;
     return longint'(row) * ROW;
   endfunction
 
+  // An alignment word at lane 0 on a noise-free zero background. Driven in cycles whose word
+  // must be dropped, it would start a hunt ahead of the real stream and delay its lock.
+  function automatic llr_word_t decoy_word();
+    llr_word_t word;
+    foreach (word[lane]) word[lane] = llr_t'(LLR_POS);
+    for (int unsigned i = 0; i < AW_W; i++) if (ALIGN_WORD[i]) word[i] = llr_t'(LLR_NEG);
+    return word;
+  endfunction
+
   function automatic tb_cfg test_config(string name, int unsigned long_frames);
     tb_cfg cfg;
     tb_rand rng;
@@ -255,10 +264,29 @@ package bfec_tb_tests_pkg;
         cfg.seed   = 154;
         cfg.frames = 12;
       end
+      "reset-one-cycle": begin
+        cfg.seed = 157;
+        cfg.frames = 12;
+        cfg.reset_cycles = 1;
+      end
       "irq-loss": begin
         cfg.seed   = 155;
         cfg.frames = 14;
         cfg.add(IMP_LOS, 5, 0, 4 * FRAME, 0, "loss over frames 5 to 8");
+      end
+
+      "ber-step": begin
+        // 1e-3 up to a window boundary and 1e-2 from there on. The testbench places the step.
+        cfg.seed = 159;
+        cfg.frames = 18;
+        cfg.pre_ber = 1.0e-3;
+        cfg.flags_allowed = 1;
+        cfg.watchdog = 12000;
+      end
+      "x-start": begin
+        // Run without the random initial state, so every flop of the design starts unknown.
+        cfg.seed   = 158;
+        cfg.frames = 6;
       end
 
       // TRANSMIT PATH IN LOOPBACK
@@ -289,6 +317,27 @@ package bfec_tb_tests_pkg;
         cfg.tx_restart_frame = 7;
         cfg.tx_cut = 1;
       end
+      "tx-counters": begin
+        // Packets short by 238 beats and by one, long by one beat and by 61.
+        cfg.seed = 176;
+        cfg.frames = 12;
+        cfg.loopback = 1;
+        cfg.tx_valid_permille = 900;
+        cfg.line_ready_permille = 950;
+        cfg.quiet = 1500;
+        cfg.tx_beats[3] = 1;
+        cfg.tx_beats[4] = BEATS_PER_FRAME - 1;
+        cfg.tx_beats[6] = BEATS_PER_FRAME + 1;
+        cfg.tx_beats[7] = 120;
+        cfg.tx_beats[9] = 300;
+      end
+      "tx-reset": begin
+        cfg.seed = 177;
+        cfg.frames = 10;
+        cfg.loopback = 1;
+        cfg.tx_valid_permille = 950;
+        cfg.line_ready_permille = 950;
+      end
       "tx-align-like": begin
         // As align-like, through the transmit path: the receiver starts at word 10 of frame
         // 0, ahead of the image, hunts it, misses it a frame later and locks on frame 3.
@@ -302,6 +351,9 @@ package bfec_tb_tests_pkg;
 
       default: return null;
     endcase
+
+    // The receive reset cases drive decoy words in the cycles whose word must be dropped.
+    cfg.decoys = name inside {"rx-disable", "reset-midtraffic", "reset-one-cycle"};
 
     // The stream starts at a seeded lane and word unless the test placed it. In loopback it
     // starts on a word boundary, where the transmit path begins.
@@ -335,6 +387,8 @@ package bfec_tb_tests_pkg;
     cfg.frames = first.frames;
     cfg.start_pos = 0;
     cfg.start_set = 1;
+    cfg.decoys = first.decoys;
+    cfg.reset_cycles = first.reset_cycles;
     return cfg;
   endfunction
 

@@ -33,6 +33,7 @@ module bfec_regs
 
     // handoff and staircase window, counts per cycle
     input logic [INNER_CORR_W-1:0] i_ho_ev_inner_corr,
+    input logic                    i_ho_ev_frame,
     input logic [     FLIPS_W-1:0] i_sw_ev_flips,
     input logic [    DEC_EV_W-1:0] i_sw_ev_veto,
     input logic [    DEC_EV_W-1:0] i_sw_ev_stale,
@@ -50,9 +51,12 @@ module bfec_regs
     input logic [    STATUS_W-1:0] i_ro_hdr_status,
 
     // transmit path
-    input logic i_tx_ev_len_err,
+    input logic i_tx_ev_frame,
+    input logic i_tx_ev_len_short,
+    input logic i_tx_ev_len_long,
 
     output rx_cfg_t                o_rx_cfg,
+    output logic                   o_rx_en_nxt,  // RX_EN in the next cycle
     output logic                   o_tx_en,
     output logic    [STATUS_W-1:0] o_tx_status,
     output logic                   o_irq
@@ -94,10 +98,13 @@ module bfec_regs
   };
 
   // COUNTER LIST
-  localparam int unsigned COUNTERS = 16;
+  localparam int unsigned COUNTERS = 19;
   localparam int unsigned INC_W = INNER_CORR_W;
 
   localparam logic [COUNTERS-1:0][REG_ADDR_W-1:0] COUNTER_ADDR = {
+    REG_CNT_TX_LONG_ADDR,
+    REG_CNT_TX_SHORT_ADDR,
+    REG_CNT_TX_FRAME_ADDR,
     REG_CNT_TX_LEN_ERR_ADDR,
     REG_CNT_MFC_JUMP_ADDR,
     REG_CNT_SLIP_ADDR,
@@ -210,16 +217,30 @@ module bfec_regs
   assign o_rx_cfg.n_loss = cfg_r[CFG_FR][FR_CFG_N_LOSS_LSB+:FR_COUNT_W];
   assign o_rx_cfg.rel_thresh = cfg_r[CFG_REL][REL_CFG_THRESH_LSB+:REL_THRESH_W];
   assign o_rx_cfg.n_burst = cfg_r[CFG_REL][REL_CFG_N_BURST_LSB+:UNSAT_W];
+  assign o_rx_en_nxt = i_rst_n ? cfg_nxt[CFG_CTRL][CTRL_RX_EN_LSB] : REG_CTRL_RESET[CTRL_RX_EN_LSB];
   assign o_tx_en = cfg_r[CFG_CTRL][CTRL_TX_EN_LSB];
   assign o_tx_status = cfg_r[CFG_TX][TX_STATUS_STATUS_LSB+:STATUS_W];
 
   // EVENT INPUTS
+  // The paths reset from a registered copy of i_rst_n and so run for one cycle after it
+  // falls. The input registers stay in reset for that extra cycle to avoid counting what the
+  // paths report from it after a reset of a single cycle.
+  logic rst_n_d_r;
+  logic event_rst_n;
+
+  always_ff @(posedge i_clk) begin
+    rst_n_d_r <= i_rst_n;
+  end
+
+  assign event_rst_n = i_rst_n && rst_n_d_r;
+
   logic                    locked_r;
   logic                    inverted_r;
   logic                    ev_lock_r;
   logic                    ev_loss_r;
   logic                    ev_slip_r;
   logic [INNER_CORR_W-1:0] inner_corr_r;
+  logic                    ho_frame_r;
   logic [     FLIPS_W-1:0] flips_r;
   logic [    DEC_EV_W-1:0] veto_r;
   logic [    DEC_EV_W-1:0] stale_r;
@@ -233,16 +254,19 @@ module bfec_regs
   logic                    mfc_jump_r;
   logic [       MFC_W-1:0] hdr_mfc_r;
   logic [    STATUS_W-1:0] hdr_status_r;
-  logic                    tx_len_err_r;
+  logic                    tx_frame_r;
+  logic                    tx_short_r;
+  logic                    tx_long_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!event_rst_n) begin
       locked_r       <= 1'b0;
       inverted_r     <= 1'b0;
       ev_lock_r      <= 1'b0;
       ev_loss_r      <= 1'b0;
       ev_slip_r      <= 1'b0;
       inner_corr_r   <= '0;
+      ho_frame_r     <= 1'b0;
       flips_r        <= '0;
       veto_r         <= '0;
       stale_r        <= '0;
@@ -256,7 +280,9 @@ module bfec_regs
       mfc_jump_r     <= 1'b0;
       hdr_mfc_r      <= '0;
       hdr_status_r   <= '0;
-      tx_len_err_r   <= 1'b0;
+      tx_frame_r     <= 1'b0;
+      tx_short_r     <= 1'b0;
+      tx_long_r      <= 1'b0;
     end else begin
       locked_r       <= i_fr_locked;
       inverted_r     <= i_fr_inverted;
@@ -264,6 +290,7 @@ module bfec_regs
       ev_loss_r      <= i_fr_ev_loss;
       ev_slip_r      <= i_fr_ev_slip;
       inner_corr_r   <= i_ho_ev_inner_corr;
+      ho_frame_r     <= i_ho_ev_frame;
       flips_r        <= i_sw_ev_flips;
       veto_r         <= i_sw_ev_veto;
       stale_r        <= i_sw_ev_stale;
@@ -277,7 +304,9 @@ module bfec_regs
       mfc_jump_r     <= i_ro_ev_mfc_jump;
       hdr_mfc_r      <= i_ro_hdr_mfc;
       hdr_status_r   <= i_ro_hdr_status;
-      tx_len_err_r   <= i_tx_ev_len_err;
+      tx_frame_r     <= i_tx_ev_frame;
+      tx_short_r     <= i_tx_ev_len_short;
+      tx_long_r      <= i_tx_ev_len_long;
     end
   end
 
@@ -288,7 +317,10 @@ module bfec_regs
   logic [COUNTERS-1:0]                 cnt_saturated;
 
   assign cnt_inc = {
-    INC_W'(tx_len_err_r),
+    INC_W'(tx_long_r),
+    INC_W'(tx_short_r),
+    INC_W'(tx_frame_r),
+    INC_W'(tx_short_r) + INC_W'(tx_long_r),
     INC_W'(mfc_jump_r),
     INC_W'(ev_slip_r),
     INC_W'(ev_loss_r),
@@ -340,7 +372,7 @@ module bfec_regs
       .i_inner_corr(inner_corr_r),
       .i_flips     (flips_r),
       .i_outer_corr(outer_corr_r),
-      .i_frame     (frame_out_r),
+      .i_frame     (ho_frame_r),
       .i_restart   (cfg_write[CFG_BER]),
       .i_k         (cfg_nxt[CFG_BER][BER_CFG_K_LSB+:BER_CFG_K_W]),
       .o_total     (ber_total),
@@ -369,7 +401,7 @@ module bfec_regs
     irq_set[IRQ_STATUS_MFC_JUMP_LSB] = mfc_jump_r;
     irq_set[IRQ_STATUS_OVERLOAD_LSB] = refused_r != '0 || unreplayed_r;
     irq_set[IRQ_STATUS_BER_DONE_LSB] = ber_done;
-    irq_set[IRQ_STATUS_TX_LEN_LSB] = tx_len_err_r;
+    irq_set[IRQ_STATUS_TX_LEN_LSB] = tx_short_r || tx_long_r;
   end
 
   // A source that fires in the cycle of a clearing write leaves its bit set.

@@ -26,7 +26,7 @@ module tb_regs;
   localparam int R_BER_COUNT = 11;
   localparam int R_BER_STATUS = 12;
   localparam int R_CNT = 13;
-  localparam int COUNTERS = 16;
+  localparam int COUNTERS = 19;
   localparam int NREGS = R_CNT + COUNTERS;
 
   // counters in map order
@@ -46,6 +46,9 @@ module tb_regs;
   localparam int C_SLIP = 13;
   localparam int C_MFC_JUMP = 14;
   localparam int C_TX_LEN = 15;
+  localparam int C_TX_FRAME = 16;
+  localparam int C_TX_SHORT = 17;
+  localparam int C_TX_LONG = 18;
 
   // interrupt bits
   localparam int I_LOCK = 0;
@@ -93,7 +96,10 @@ module tb_regs;
         "CNT_LOSS",
         "CNT_SLIP",
         "CNT_MFC_JUMP",
-        "CNT_TX_LEN_ERR"
+        "CNT_TX_LEN_ERR",
+        "CNT_TX_FRAME",
+        "CNT_TX_SHORT",
+        "CNT_TX_LONG"
     };
     map_entry(R_ID, "ID", 12'h000, RO, 32'h4246_4543, MAX);
     map_entry(R_VERSION, "VERSION", 12'h004, RO, 32'h0001_0000, MAX);
@@ -109,7 +115,8 @@ module tb_regs;
     map_entry(R_BER_COUNT, "BER_COUNT", 12'h040, RO, 32'h0, MAX);
     map_entry(R_BER_STATUS, "BER_STATUS", 12'h044, RO, 32'h0, 32'h00FF_010F);
     for (int i = 0; i < COUNTERS; i++) begin
-      map_entry(R_CNT + i, counter_names[i], 12'h080 + 12'(4 * i), CLR, 32'h0, MAX);
+      bit [11:0] addr = (i < C_TX_FRAME) ? 12'h080 + 12'(4 * i) : 12'h100 + 12'(4 * (i - C_TX_FRAME));
+      map_entry(R_CNT + i, counter_names[i], addr, CLR, 32'h0, MAX);
     end
   endfunction
 
@@ -139,7 +146,10 @@ module tb_regs;
     logic        mfc_jump;
     logic [15:0] mfc;
     logic [7:0]  hdr_status;
-    logic        tx_len;
+    logic        tx_frame;
+    logic        tx_short;
+    logic        tx_long;
+    logic        ho_frame;    // closes BER windows, counted nowhere
   } ev_t;
 
   function automatic bit [31:0] ev_count(ev_t e, int c);
@@ -159,7 +169,10 @@ module tb_regs;
       C_LOSS: return 32'(e.loss);
       C_SLIP: return 32'(e.slip);
       C_MFC_JUMP: return 32'(e.mfc_jump);
-      default: return 32'(e.tx_len);
+      C_TX_LEN: return 32'(e.tx_short) + 32'(e.tx_long);
+      C_TX_FRAME: return 32'(e.tx_frame);
+      C_TX_SHORT: return 32'(e.tx_short);
+      default: return 32'(e.tx_long);
     endcase
   endfunction
 
@@ -181,7 +194,14 @@ module tb_regs;
       C_LOSS: e.loss = n[0];
       C_SLIP: e.slip = n[0];
       C_MFC_JUMP: e.mfc_jump = n[0];
-      default: e.tx_len = n[0];
+      C_TX_LEN: begin
+        // the total of the two length events
+        e.tx_short = n >= 1;
+        e.tx_long  = n >= 2;
+      end
+      C_TX_FRAME: e.tx_frame = n[0];
+      C_TX_SHORT: e.tx_short = n[0];
+      default: e.tx_long = n[0];
     endcase
     return e;
   endfunction
@@ -192,12 +212,14 @@ module tb_regs;
       C_FLIPS: return 32'd31;
       C_OUTER: return 32'd127;
       C_VETO, C_REFUSED, C_STALE: return 32'd15;
+      C_TX_LEN: return 32'd2;
       default: return 32'd1;
     endcase
   endfunction
 
   function automatic ev_t ev_clear_counts(ev_t e);
     for (int c = 0; c < COUNTERS; c++) e = ev_set(e, c, 0);
+    e.ho_frame = 1'b0;
     return e;
   endfunction
 
@@ -211,7 +233,7 @@ module tb_regs;
     set[I_CHK_FAIL] = e.chk_fail;
     set[I_MFC_JUMP] = e.mfc_jump;
     set[I_OVERLOAD] = e.refused != 0 || e.unreplayed;
-    set[I_TX_LEN] = e.tx_len;
+    set[I_TX_LEN] = e.tx_short || e.tx_long;
     return set;
   endfunction
 
@@ -230,6 +252,7 @@ module tb_regs;
   logic pslverr;
   ev_t ev = '0;
   rx_cfg_t rx_cfg;
+  logic rx_en_nxt;
   logic tx_en;
   logic [7:0] tx_status;
   logic irq;
@@ -255,6 +278,7 @@ module tb_regs;
       .i_fr_ev_loss(ev.loss),
       .i_fr_ev_slip(ev.slip),
       .i_ho_ev_inner_corr(ev.inner),
+      .i_ho_ev_frame(ev.ho_frame),
       .i_sw_ev_flips(ev.flips),
       .i_sw_ev_veto(ev.veto),
       .i_sw_ev_stale(ev.stale),
@@ -268,8 +292,11 @@ module tb_regs;
       .i_ro_ev_mfc_jump(ev.mfc_jump),
       .i_ro_hdr_mfc(ev.mfc),
       .i_ro_hdr_status(ev.hdr_status),
-      .i_tx_ev_len_err(ev.tx_len),
+      .i_tx_ev_frame(ev.tx_frame),
+      .i_tx_ev_len_short(ev.tx_short),
+      .i_tx_ev_len_long(ev.tx_long),
       .o_rx_cfg(rx_cfg),
+      .o_rx_en_nxt(rx_en_nxt),
       .o_tx_en(tx_en),
       .o_tx_status(tx_status),
       .o_irq(irq)
@@ -319,6 +346,7 @@ module tb_regs;
   int cov_reset_wait;
   int cov_errors;
   bit rst_prev = 1'b0;
+  logic rx_en_nxt_d;  // the DUT's forecast of RX_EN for the cycle that follows
   bit ready_prev_rst = 1'b0;
 
   function automatic void model_reset();
@@ -358,6 +386,7 @@ module tb_regs;
     end
     check(irq === (enabled != 0), $sformatf("o_irq %b, status and enable 0x%08h", irq, enabled));
     check(rx_cfg.rx_en === m_reg[R_CTRL][0], "rx_en");
+    check(rx_en_nxt_d === m_reg[R_CTRL][0], "rx_en_nxt a cycle earlier");
     check(tx_en === m_reg[R_CTRL][1], "tx_en");
     check(rx_cfg.fr_thresh === m_reg[R_FR_CFG][6:0], "fr_thresh");
     check(rx_cfg.n_lock === m_reg[R_FR_CFG][10:8], "n_lock");
@@ -382,6 +411,7 @@ module tb_regs;
     bit [31:0] base_acc;
     int base_frames;
     bit [31:0] total;
+    ev_t ev_in;
 
     // writes to RW registers
     for (int r = 0; r < NREGS; r++) begin
@@ -409,8 +439,8 @@ module tb_regs;
     base_acc = restart ? 0 : ber_acc;
     base_frames = restart ? 0 : ber_frames;
     total = sat_add(base_acc, ber_sum);
-    ber_done = ev_d2.frame_out && base_frames == (1 << k) - 1;
-    if (restart && ev_d2.frame_out) cov_ber_restart_frame++;
+    ber_done = ev_d2.ho_frame && base_frames == (1 << k) - 1;
+    if (restart && ev_d2.ho_frame) cov_ber_restart_frame++;
     if (restart && ber_done) cov_ber_restart_close++;
     if (ber_done) begin
       bit [7:0] windows = m_reg[R_BER_STATUS][23:16] + 8'd1;
@@ -423,7 +453,7 @@ module tb_regs;
       ber_frames = 0;
     end else begin
       ber_acc = total;
-      ber_frames = base_frames + int'(ev_d2.frame_out);
+      ber_frames = base_frames + int'(ev_d2.ho_frame);
     end
 
     // interrupt status
@@ -440,9 +470,11 @@ module tb_regs;
     next[R_IRQ_STATUS] = (m_reg[R_IRQ_STATUS] & ~irq_clear) | 32'(irq_set);
     sat_pending = sat_next;
 
-    // status follows the inputs of this cycle
-    next[R_RX_STATE] = {30'h0, ev.inverted, ev.locked};
-    next[R_RX_HEADER] = {8'h0, ev.hdr_status, ev.mfc};
+    // Status follows the inputs of this cycle. The inputs of the first cycle after a reset are
+    // dropped, because the paths behind them run one cycle into every reset.
+    ev_in = rst_prev ? ev : '0;
+    next[R_RX_STATE] = {30'h0, ev_in.inverted, ev_in.locked};
+    next[R_RX_HEADER] = {8'h0, ev_in.hdr_status, ev_in.mfc};
 
     // bus capture reads the registers as they stand in this cycle
     if (capture) begin
@@ -457,7 +489,7 @@ module tb_regs;
 
     m_reg   = next;
     ev_d2   = ev_d1;
-    ev_d1   = ev;
+    ev_d1   = ev_in;
   endfunction
 
   always @(posedge clk) begin
@@ -471,6 +503,7 @@ module tb_regs;
       model_step();
     end
     rst_prev = rst_n;
+    rx_en_nxt_d = rx_en_nxt;
     cycle++;
     if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d cycles", cycle);
   end
@@ -545,6 +578,7 @@ module tb_regs;
   ev_mode_e ev_mode = EV_MANUAL;
   int ev_rate = 30;  // percent of cycles with each event
   bit [COUNTERS-1:0] ev_enable = '1;
+  bit ho_frame_enable = 1'b1;
 
   function automatic ev_t ev_random(ev_t e);
     for (int c = 0; c < COUNTERS; c++) begin
@@ -554,6 +588,7 @@ module tb_regs;
       end
       e = ev_set(e, c, n);
     end
+    e.ho_frame = ho_frame_enable && $urandom_range(99) < ev_rate;
     if ($urandom_range(15) == 0) e.locked = 1'($urandom);
     if ($urandom_range(15) == 0) e.inverted = 1'($urandom);
     if ($urandom_range(7) == 0) e.mfc = 16'($urandom);
@@ -565,8 +600,11 @@ module tb_regs;
   always @(negedge clk) begin
     case (ev_mode)
       EV_RANDOM: ev = ev_random(ev);
-      EV_FULL: for (int c = 0; c < COUNTERS; c++) ev = ev_set(ev, c, ev_enable[c] ? ev_max(c) : 0);
-      default: ;
+      EV_FULL: begin
+        for (int c = 0; c < COUNTERS; c++) ev = ev_set(ev, c, ev_enable[c] ? ev_max(c) : 0);
+        ev.ho_frame = ho_frame_enable;
+      end
+      default:   ;
     endcase
   end
 
@@ -592,7 +630,10 @@ module tb_regs;
       12: u_dut.g_cnt[12].u_cnt.count_r = value;
       13: u_dut.g_cnt[13].u_cnt.count_r = value;
       14: u_dut.g_cnt[14].u_cnt.count_r = value;
-      default: u_dut.g_cnt[15].u_cnt.count_r = value;
+      15: u_dut.g_cnt[15].u_cnt.count_r = value;
+      16: u_dut.g_cnt[16].u_cnt.count_r = value;
+      17: u_dut.g_cnt[17].u_cnt.count_r = value;
+      default: u_dut.g_cnt[18].u_cnt.count_r = value;
     endcase
     m_reg[R_CNT+c] = value;
   endtask
@@ -771,6 +812,9 @@ module tb_regs;
       bit [31:0] sum = 0;
       int r = R_CNT + c;
 
+      // The length events also count in CNT_TX_LEN_ERR, so the counter starts from a clear.
+      apb_write(reg_addr[r], 0);
+
       // multi-bit counts, one counter at a time, summed by the test
       for (int n = 0; n < 64; n++) begin
         bit [31:0] amount = (n % 4 == 0) ? ev_max(c) : $urandom_range(ev_max(c));
@@ -848,8 +892,11 @@ module tb_regs;
         if ($urandom_range(1)) ev.refused = 4'($urandom_range(15, 1));
         else ev.unreplayed = 1'b1;
       end
-      I_TX_LEN: ev.tx_len = 1'b1;
-      I_BER_DONE: ev.frame_out = 1'b1;
+      I_TX_LEN: begin
+        if ($urandom_range(1)) ev.tx_short = 1'b1;
+        else ev.tx_long = 1'b1;
+      end
+      I_BER_DONE: ev.ho_frame = 1'b1;
       default: ;
     endcase
   endtask
@@ -961,7 +1008,8 @@ module tb_regs;
         ev.inner = 11'($urandom_range(1024));
         ev.flips = 5'($urandom_range(30));
         ev.outer = 7'($urandom_range(64));
-        ev.frame_out = t == 5;
+        ev.frame_out = t == 2;
+        ev.ho_frame = t == 5;
         sum += 32'(ev.inner) + 32'(ev.flips) + 32'(ev.outer);
         @(negedge clk);
       end
@@ -992,7 +1040,7 @@ module tb_regs;
     for (int k = 0; k < 2; k++) begin
       repeat (4) begin
         ev.inner = 11'd100;
-        ev.frame_out = 1'b1;
+        ev.ho_frame = 1'b1;
         @(negedge clk);
         ev = ev_clear_counts(ev);
         apb_write(reg_addr[R_BER_CFG], k);
@@ -1023,7 +1071,7 @@ module tb_regs;
     ev.outer = 7'd127;
     cycles(4);
     repeat (8) begin
-      ev.frame_out = 1'b1;
+      ev.ho_frame = 1'b1;
       @(negedge clk);
     end
     ev = ev_clear_counts(ev);
