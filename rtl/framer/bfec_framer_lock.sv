@@ -208,6 +208,8 @@ module bfec_framer_lock
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Antecedents that reach into the next cycle also sample the reset, because disable iff
+  // misses a reset that is low for a single cycle.
   logic [COUNT_W:0] n_lock_eff;
   logic [COUNT_W:0] n_loss_eff;
 
@@ -270,7 +272,9 @@ module bfec_framer_lock
   else $error("polarity changed outside the hunt and the slip rule");
 
   a_offset_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r != HUNT |=> $stable(offset_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && state_r != HUNT |=> $stable(
+      offset_r
+  ))
   else $error("offset changed outside the hunt");
 
   a_events_apart :

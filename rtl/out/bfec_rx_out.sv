@@ -6,6 +6,7 @@ module bfec_rx_out
     input logic i_clk,
     input logic i_rst_n,
     input logic i_rx_en,
+    input logic i_ram_en, // macro accesses allowed, known from the first clock edge
 
     // staircase window drain
     input logic   i_drain_valid,
@@ -171,6 +172,7 @@ module bfec_rx_out
   bfec_rx_out_buf u_buf (
       .i_clk           (i_clk),
       .i_rst_n         (rx_rst_n),
+      .i_ram_en        (i_ram_en),
       .i_word_valid    (word_valid),
       .i_word_ptr      (word_ptr),
       .i_word_data     (word_data),

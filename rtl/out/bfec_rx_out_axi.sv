@@ -197,11 +197,13 @@ module bfec_rx_out_axi
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Antecedents that reach into the next cycle also sample the reset, because disable iff
+  // misses a reset that is low for a single cycle.
   a_tvalid_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) tvalid_r && !i_tready |=> tvalid_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && tvalid_r && !i_tready |=> tvalid_r)
   else $error("tvalid dropped before the handshake");
   a_beat_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) tvalid_r && !i_tready |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && tvalid_r && !i_tready |=> $stable(
       {tdata_r, tkeep_r, tlast_r, tuser_r}
   ))
   else $error("beat changed before the handshake");

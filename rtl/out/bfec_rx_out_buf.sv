@@ -5,6 +5,7 @@ module bfec_rx_out_buf
 (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_ram_en, // known from the first clock edge
 
     // writes from the gather
     input  logic                  i_word_valid,
@@ -46,8 +47,10 @@ module bfec_rx_out_buf
 
   assign wr_word = i_word_valid;
   assign wr_flush = i_flush_valid && !i_word_valid;
-  // No access while in reset, so the macros never see unknown controls.
-  assign ram_ce = i_rst_n && (wr_word || wr_flush || rd_go);
+  // No access while in reset, so the macros never see unknown controls. The reset arrives
+  // registered and is unknown at the first edge after power-up, so the enable from the reset
+  // port is needed as well.
+  assign ram_ce = i_ram_en && i_rst_n && (wr_word || wr_flush || rd_go);
   assign ram_we = wr_word || wr_flush;
   assign ram_wdata = wr_word ? i_word_data : i_flush_data;
   assign o_flush_done = wr_flush;

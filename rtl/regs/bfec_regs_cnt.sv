@@ -51,16 +51,20 @@ module bfec_regs_cnt #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Antecedents that reach into the next cycle also sample the reset, because disable iff
+  // misses a reset that is low for a single cycle.
   a_hold_max :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) full && !i_clear |=> full)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && full && !i_clear |=> full)
   else $error("saturated counter moved");
   a_clear :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |=> count_r == COUNT_W'($past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_clear |=> count_r == COUNT_W'($past(
       i_inc
   )))
   else $error("clear lost the increment of its cycle");
   a_monotonic :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_clear |=> count_r >= $past(count_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && !i_clear |=> count_r >= $past(
+      count_r
+  ))
   else $error("counter went down without a clear");
 `endif
 

@@ -237,6 +237,7 @@ module bfec_top
       .i_clk(i_clk),
       .i_rst_n(out_rst_n_r),
       .i_rx_en(out_rx_en_r),
+      .i_ram_en(i_rst_n),
       .i_drain_valid(sw_drain_valid),
       .i_drain(sw_drain),
       .i_res_valid(od_res_valid),

@@ -114,6 +114,7 @@ module tb_rx_out;
       .i_clk            (clk),
       .i_rst_n          (rst_n),
       .i_rx_en          (rx_en),
+      .i_ram_en         (rst_n),
       .i_drain_valid    (drain_valid),
       .i_drain          (drain),
       .i_res_valid      (res_valid),
