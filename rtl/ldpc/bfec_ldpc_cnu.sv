@@ -156,7 +156,8 @@ module bfec_ldpc_cnu
     for (int i = 0; i < TREE_NODES / 2; i++) begin
       node[i] = select(tree_r[2*i], tree_r[2*i+1], decision_r[i]);
     end
-    if (TREE_NODES % 2 == 1) node[TREE_NODES/2] = tree_r[TREE_NODES-1];
+    // An odd last node moves up unchanged. For an even count the copy lands past the live nodes.
+    node[TREE_NODES/2] = tree_r[TREE_NODES-1];
 
     width = (TREE_NODES + 1) / 2;
     for (int level = TREE_SPLIT + 1; level < TREE_LEVELS; level++) begin
