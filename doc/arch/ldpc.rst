@@ -20,7 +20,7 @@ Files
    * - ``bfec_ldpc_codeword.sv``
      - one codeword: the six layer stages, their message delays, the channel hard decisions and the unsatisfied count
    * - ``bfec_ldpc_layer.sv``
-     - one layer stage of one codeword: 16 check-node units and the other layer's parity bits
+     - one layer stage of one codeword: its message register, 16 check-node units and the other layer's parity bits
    * - ``bfec_ldpc_cnu.sv``
      - one check of one layer, four clock stages
    * - ``bfec_ldpc_syndrome.sv``
@@ -59,7 +59,7 @@ Ports
      - ``CODEWORDS`` x ``ldpc_cw_t``
      - codeword ``w``: posteriors and channel hard decisions of information bits 0..255, unsatisfied count
 
-The parameter ``CODEWORDS`` (default ``CW_PER_CYCLE``, 4) sets the number of codewords decoded per cycle. The product and every test use the default. Smaller values exist only to lay the decoder out at a reduced size (see Sub-module builds).
+The parameter ``CODEWORDS`` (default ``CW_PER_CYCLE``, 4) sets the number of codewords decoded per cycle. The product uses the default. Smaller values exist to lay the decoder out at a reduced size (see Sub-module builds), and ``test-ldpc-reduced`` runs the bench on one codeword a cycle.
 
 Code order
 ~~~~~~~~~~
@@ -122,7 +122,7 @@ Delay lines
      - 4 to 24
      - 21
    * - message of layer stage ``k`` (``k`` = 0..3)
-     - 16 messages of 32 bits, to layer stage ``k + 2``
+     - 16 messages of 32 bits, to layer stage ``k + 2``, whose input register is the last stage
      - ``4k + 5`` to ``4k + 8``
      - 4
    * - other layer's parity, in each layer stage
@@ -266,17 +266,17 @@ We then synthesized ``bfec_ldpc_cnu``, ``bfec_ldpc_layer`` and ``bfec_ldpc_codew
      - 18
      - 173
    * - ``bfec_ldpc_layer``
-     - 73,655
-     - 10,944
-     - ``i_msg`` to ``q_r``, from the port
+     - 75,154
+     - 11,456
+     - ``i_post`` to ``q_r``, from the port
      -
-     - -84
+     - 402
    * -
      -
      -
      - ``i_enable`` to ``min2_r``, from the port (estimate)
      -
-     - 139
+     - 127
    * - ``bfec_ldpc_codeword``
      - 440,523
      - 75,572
@@ -320,16 +320,18 @@ We then synthesized ``bfec_ldpc_cnu``, ``bfec_ldpc_layer`` and ``bfec_ldpc_codew
      -
      - 206
 
+The codeword and one-codeword builds were synthesized before the last message stage moved into the layer stage. The move changes neither their register count nor their paths.
+
 The three-stage tree gave 76 ps in a check-node unit alone and -278 ps in the whole decoder, so a path in the decoder can lose about 350 ps against the module alone. In the codeword build and the one-codeword decoder the stages keep at least 394 ps with an ideal clock and 128 ps by the estimate. A first version cut the tree after three whole levels and normalized in the third stage. It kept 482 ps in a check-node unit alone, but only 187 ps (63 ps by the estimate) in the codeword build, so the cut was moved.
 
-The Q stage is the longest path of a check-node unit taken alone, because its message arrives at an input port with 40% of the period already spent. Inside the decoder it starts at a register of the message delay and has about 800 ps to spare. A layer stage taken alone misses by 84 ps on that path with an ideal clock, although its estimate meets the clock, so the codeword is the better top for layout. The enable ports of a codeword build carry the port budget and a fan-out of about 3,000 flops each, which leaves them 53 ps by the estimate. Inside the decoder the enables start at registers.
+The Q stage is the longest path of a check-node unit taken alone, because its message arrives at an input port with 40% of the period already spent. Inside the decoder, and in a layer stage taken alone, it starts at a message register. Before that register was moved into the layer stage, a layer stage alone missed by 84 ps on this path with an ideal clock. The enable ports of a layer or codeword build carry the port budget and a fan-out of about 3,000 flops each, which leaves them 53 to 127 ps by the estimate. Inside the decoder the enables start at registers.
 
 A stage enable fans out to as many as 15,000 flops in the decoder and will need a buffer tree or clock gates.
 
 Sub-module builds
 ~~~~~~~~~~~~~~~~~
 
-At 1.5 million cells the decoder is far too large to lay out whole, so it is built from modules that can each be synthesized and laid out as a top with the common constraints. Every one of them has registered outputs and takes its inputs into a register or into the Q stage.
+The decoder has well over a million cells, far too many to lay out whole, so it is built from modules that can each be synthesized and laid out as a top with the common constraints. Every one of them has registered outputs and takes its inputs into a register or into the Q stage.
 
 .. list-table::
    :header-rows: 1
@@ -341,7 +343,7 @@ At 1.5 million cells the decoder is far too large to lay out whole, so it is bui
      - none
      - one check-node unit
    * - ``bfec_ldpc_layer``
-     - ``LAYER`` (0 or 1)
+     - ``LAYER`` (0 or 1), ``OLD_MESSAGES`` (1, or 0 in the first iteration)
      - one layer stage of one codeword
    * - ``bfec_ldpc_codeword``
      - none
@@ -350,7 +352,7 @@ At 1.5 million cells the decoder is far too large to lay out whole, so it is bui
      - ``CODEWORDS`` (1 to 4)
      - the decoder with ``CODEWORDS`` codewords per cycle
 
-Note that a layer stage taken alone has its message inputs on ports, so the Q stage of that build sees the input budget of the constraints. Inside the decoder the messages come from the message delays, with a full cycle.
+The last stage of each message delay is placed in the layer stage that reads it, so that the Q stage of a layer stage built alone starts at a register. In the first iteration the layer stage has no message register and reads zero.
 
 Verification
 ~~~~~~~~~~~~

@@ -13,7 +13,7 @@ module bfec_ldpc_codeword
 );
   /* verilator no_inline_module */
 
-  localparam int unsigned MSG_DELAY = STAGE_CYCLES * (LAYERS - 1);
+  localparam int unsigned MSG_DELAY = STAGE_CYCLES * (LAYERS - 1) - 1;  // one more in the layer
   localparam int unsigned SIGN_DELAY = LATENCY - 1;
   localparam int unsigned UNSAT_DELAY = LATENCY - 1 - SYNDROME_CYCLES;
 
@@ -21,6 +21,7 @@ module bfec_ldpc_codeword
   post_t [INNER_N-1:0] stage_post[LAYER_STAGES+1];  // layer stage inputs, then output
   msg_t [LAYER_CHECKS-1:0] stage_msg[LAYER_STAGES];
   msg_t [LAYER_CHECKS-1:0] old_msg[LAYER_STAGES];
+  logic [LAYER_STAGES-1:0] msg_load;
 
   for (genvar n = 0; n < INNER_N; n++) begin : g_bit
     assign stage_post[0][n] = post_t'(i_llr[n]);
@@ -62,23 +63,28 @@ module bfec_ldpc_codeword
     localparam int unsigned FIRST = STAGE_CYCLES * k + 1;
 
     if (k < LAYERS) begin : g_first_iteration
-      assign old_msg[k] = '0;
+      assign old_msg[k]  = '0;
+      assign msg_load[k] = 1'b0;
     end else begin : g_later_iteration
+      assign msg_load[k] = i_enable[FIRST-1];
+
       bfec_ldpc_delay #(
           .WIDTH(LAYER_CHECKS * $bits(msg_t)),
           .DEPTH(MSG_DELAY)
       ) u_msg (
           .i_clk(i_clk),
-          .i_enable(i_enable[FIRST-1-:MSG_DELAY]),
+          .i_enable(i_enable[FIRST-2-:MSG_DELAY]),
           .i_data(stage_msg[k-LAYERS]),
           .o_data(old_msg[k])
       );
     end
 
     bfec_ldpc_layer #(
-        .LAYER(k % LAYERS)
+        .LAYER(k % LAYERS),
+        .OLD_MESSAGES(k >= LAYERS)
     ) u_layer (
         .i_clk(i_clk),
+        .i_msg_load(msg_load[k]),
         .i_enable(i_enable[FIRST+:STAGE_CYCLES]),
         .i_post(stage_post[k]),
         .i_msg(old_msg[k]),

@@ -4,9 +4,11 @@ module bfec_ldpc_layer
   import bfec_ldpc_pkg::*;
   import bfec_ldpc_dec_pkg::*;
 #(
-    parameter int unsigned LAYER = 0
+    parameter int unsigned LAYER = 0,
+    parameter bit OLD_MESSAGES = 1'b1  // messages come from an earlier iteration
 ) (
     input logic i_clk,
+    input logic i_msg_load,  // load of the register stage ahead of this layer stage
     input logic [STAGE_CYCLES-1:0] i_enable,
 
     input post_t [     INNER_N-1:0] i_post,
@@ -20,6 +22,19 @@ module bfec_ldpc_layer
 
   post_t [LAYER_CHECKS-1:0] pass_in;
   post_t [LAYER_CHECKS-1:0] pass_out;
+
+  // MESSAGE REGISTER
+  // The last stage of the message delay sits here, so that the Q stage starts at a register
+  // also when a layer stage is built alone. The first iteration has no message to hold.
+  msg_t  [LAYER_CHECKS-1:0] msg_r;
+
+  if (OLD_MESSAGES) begin : g_old_msg
+    always_ff @(posedge i_clk) begin
+      if (i_msg_load) msg_r <= i_msg;
+    end
+  end else begin : g_no_msg
+    assign msg_r = '0;
+  end
 
   // CHECK-NODE UNITS
   for (genvar j = 0; j < LAYER_CHECKS; j++) begin : g_check
@@ -40,7 +55,7 @@ module bfec_ldpc_layer
         .i_clk(i_clk),
         .i_enable(i_enable),
         .i_post(slot_in),
-        .i_msg(i_msg[j]),
+        .i_msg(msg_r[j]),
         .o_post(slot_out),
         .o_msg(o_msg[j])
     );
