@@ -120,7 +120,7 @@ The change that split the inner decoder's minimum tree over two register stages 
    * - L1
      - The message of layer stage ``k`` is written in register ``4k + 4`` and must sit beside the posteriors of register ``4k + 8`` when layer stage ``k + 2`` forms Q.
      - none
-     - The four-deep message delay meets it.
+     - The four-stage message delay meets it. Its last stage is the input register of the layer stage that reads it.
      - ``test-ldpc-random``, ``test-ldpc-awgn`` (bit-exact posteriors after three iterations)
    * - L2
      - A valid gap between two words must not move a message, tag or hard decision against its codeword.
