@@ -200,7 +200,7 @@ Per codeword the decoder reports the posteriors of the 256 information bits, the
 Soft-to-hard handoff
 ~~~~~~~~~~~~~~~~~~~~
 
-The hard bit is 1 when the posterior is negative. The reliability bit is 1 when ``|P| >= REL_THRESH`` and the codeword is not part of a burst. A codeword is part of a burst when its own unsatisfied count, or that of the codeword before or after it in line order within the same stream (across word and frame boundaries), is at least ``N_BURST``. A codeword without a neighbour on one side (the first of a stream, the last before the stream ends) is judged on the neighbours it has. An inner correction is an information bit whose hard bit differs from its channel hard decision. The stream-start flag of a block is read from the hard bits of its header field.
+The hard bit is 1 when the posterior is negative. The reliability bit is 1 when ``|P| >= REL_THRESH`` and the codeword is not part of a burst. A channel LLR entering the inner decoder is saturated when its magnitude is at least 15 (-16, -15 or 15). With ``R = N_BURST``, a codeword is part of a burst when it holds a run of at least ``R`` consecutive saturated LLRs in line order, or when the saturated run at its end and the one at the start of the next codeword in line order within the same stream (across word and frame boundaries) are both non-empty and together, each counted up to 15, at least ``R`` long. The second test marks both codewords. ``R = 0`` marks every codeword and ``R`` of 16 or more marks none. A codeword without a neighbour on one side (the first of a stream, the last before the stream ends) is judged on the neighbours it has. An inner correction is an information bit whose hard bit differs from its channel hard decision. The stream-start flag of a block is read from the hard bits of its header field.
 
 Receive configuration
 ---------------------
@@ -227,12 +227,12 @@ Receive configuration
      - 24
      - posterior magnitude at and above which a bit is reliable
    * - ``n_burst``
-     - 8
-     - unsatisfied checks that mark a codeword as part of a burst
+     - 10
+     - saturated LLRs in a run that marks a codeword as part of a burst
 
 With five-bit channel LLRs and three iterations a posterior stays within +-40, so thresholds above 40 would mark every bit unreliable and disable the veto.
 
-Note that AWGN at a pre-FEC BER of 1e-2 leaves about 4.6 of 32 checks unsatisfied on average, so the default ``n_burst`` of 8 also fires on AWGN. In the reference model at that BER, 14.9% of codewords reach 8 themselves and the neighbour rule marks 38.4% unreliable (1.8% and 5.3% at 5e-3). That costs the veto's protection on those bits, and the accuracy targets are met with it.
+Every codeword touched by a run of ``N_BURST`` or more saturated LLRs is part of a burst, wherever the run starts. About 30% of AWGN LLRs saturate near the operating point, so the rule also marks a few AWGN codewords. The share is reported by ``make test-model-burst``.
 
 .. include:: regs.rst
 

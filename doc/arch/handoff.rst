@@ -14,7 +14,9 @@ Files
    * - File
      - Contents
    * - ``bfec_handoff.sv``
-     - held word, burst rule, block markers, end of stream, configuration copy
+     - held word, burst flags at release, block markers, end of stream, configuration copy
+   * - ``bfec_handoff_burst.sv``
+     - saturated runs of the decoder's input word, joins and the burst queue
    * - ``bfec_handoff_rsyn.sv``
      - row syndromes, a constant XOR network in two stages
    * - ``bfec_handoff_csyn.sv``
@@ -38,10 +40,14 @@ Ports
      - in
      - ``rx_cfg_t``
      - ``rel_thresh`` and ``n_burst`` are used, the other fields are not
+   * - ``i_llr_valid``, ``i_llr``
+     - in
+     - 1, 1152 x ``llr_t``
+     - the frame-aligned word as it enters the inner decoder, for the burst rule
    * - ``i_valid``, ``i_tag``, ``i_cw``
      - in
      - ``word_tag_t``, 4 x ``ldpc_cw_t``
-     - one decoded word, codeword ``w`` is row ``2t + w/2``, columns ``256(w%2)`` up
+     - one decoded word, codeword ``w`` is row ``2t + w/2``, columns ``256(w%2)`` up, ``unsat`` unused
    * - ``i_eos``
      - in
      - 1
@@ -78,11 +84,11 @@ Ports
 Operation
 ~~~~~~~~~
 
-A word is not processed when it arrives. It waits in the held-word register until the next word of the stream arrives or ``i_eos`` is seen, because the reliability of its last codeword depends on the unsatisfied count of the next word's first codeword. That event is the release of the held word, and every output of the word follows it at a fixed distance.
+A word is not processed when it arrives. It waits in the held-word register until the next word of the stream arrives or ``i_eos`` is seen, because the reliability of its last codeword depends on a saturated run that may continue into the next word's first codeword. That event is the release of the held word, and every output of the word follows it at a fixed distance.
 
-On arrival we keep only what the rest of the pipeline needs: the hard bit (sign of the posterior), the result of the magnitude test ``|P| >= rel_thresh`` and the four burst flags ``unsat >= n_burst``. That is 2,052 bits instead of the 9,240 bits of the word as delivered. The magnitude test avoids a negation: for a negative ``P``, ``|P| >= T`` holds exactly when ``~P[6:0] >= T - 1``, and ``T = 0`` is handled on its own.
+On arrival we keep only what the rest of the pipeline needs: the hard bit (sign of the posterior), the result of the magnitude test ``|P| >= rel_thresh``, and the word's entry from the burst queue (below). That is 2,053 bits instead of the 9,240 bits of the word as delivered. The magnitude test avoids a negation: for a negative ``P``, ``|P| >= T`` holds exactly when ``~P[6:0] >= T - 1``, and ``T = 0`` is handled on its own.
 
-At release the burst flag of each held codeword is the OR of its own flag and those of its two line neighbours. The left neighbour is codeword 3 of the previous word, kept in ``left_own_r`` and cleared for a word that opens a stream (``sof`` and ``sos``). The right neighbour is codeword 0 of the arriving word, and there is none when the release comes from ``i_eos``. A reliability bit is the magnitude test with the burst flag of its codeword cleared.
+At release the burst flag of each held codeword is its mark from the queue entry, with two additions across the word boundary. Codeword 0 is also marked by the held entry's ``join`` bit, which is cleared for a word that opens a stream (``sof`` and ``sos``). Codeword 3 is also marked by the ``join`` bit of the arriving word's entry, and there is none when the release comes from ``i_eos``. A reliability bit is the magnitude test with the burst flag of its codeword cleared.
 
 The released row pair then goes three ways in the same cycle:
 
@@ -133,6 +139,29 @@ The window can rely on the following order.
 - The column transfer begins in the cycle of ``o_blk_done`` and runs for 16 consecutive cycles. At full rate it overlaps the next block's start, its first 15 row-syndrome pairs and both planes of its tile row 0. The next block uses the other accumulator.
 - ``o_eos`` comes one cycle after the last column group. A new stream whose first word arrived within 18 cycles of ``i_eos`` would have its ``o_blk_start`` before that ``o_eos``. The framer cannot relock that quickly, and the handoff handles it anyway.
 
+Burst rule
+^^^^^^^^^^
+
+The rule reads the channel LLRs and not the decoder's result. A saturated wrong-sign burst that converges to another codeword cannot be told from a corrected AWGN codeword by anything the decoder reports. In the reference model such codewords have the same unsatisfied count, flip the same number of hard decisions (about half the count) and end with posteriors no stronger, so no test on the count, the flips or the posterior magnitudes marks them without also marking most AWGN codewords that fail 8 or more checks. What does set a burst apart is a run of saturated LLRs. An LLR is saturated when its magnitude is at least 15, which is the values -16, -15 and 15. At our channel's scale of 12 steps per unit amplitude about 30% of AWGN LLRs saturate near the operating point, almost all with the right sign, and a run of 10 of them is rare.
+
+With ``R = n_burst``, a codeword is part of a burst when
+
+- it holds a run of at least ``R`` consecutive saturated LLRs in line order, or
+- it and a line neighbour in the same stream (across word and frame boundaries) both have a saturated run at the shared boundary, and the two runs together are at least ``R`` long. Both codewords are then marked.
+
+``R = 0`` marks every codeword and ``R`` of 16 or more marks none, so the boundary runs are counted up to 15. The default is 10.
+
+Every codeword touched by a run of ``R`` or more saturated LLRs is marked. A codeword that holds ``R`` of them meets the first test. Where the run crosses a boundary, the runs on both sides of it add up to the part of the burst next to that boundary, or to 15 when a side is fully covered, so the second test holds for both codewords. Saturated AWGN LLRs next to a burst only lengthen these runs. A wrong-sign burst whose LLRs are not saturated is not detected.
+
+The marks are formed from the word that enters the inner decoder (``i_llr_valid``, ``i_llr``), in two register stages.
+
+- Stage 1 registers, for each codeword, the run flag (a window AND of ``R`` saturated bits at each position, ORed over the codeword) and the lengths of the saturated runs at its start and at its end, each saturating at 15.
+- Stage 2 joins the runs at the three boundaries inside the word, and the run at the start of codeword 0 with the end run of the previous word's codeword 3, kept in a register that the reset clears. It pushes one entry of five bits into the burst queue: the marks of the four codewords from the run flags and the inner joins, and the ``join`` bit of the boundary with the previous word.
+
+The burst queue holds 32 entries, and every word from the decoder pops the oldest. The decoder keeps the order of its words and drops them only under the reset that also empties the queue, so the head entry always belongs to the arriving word, whatever the decoder's latency. At the decoder latency of 19 cycles the queue holds at most 17 entries. An assertion checks that a word never arrives on an empty queue and that the queue never overflows.
+
+``n_burst`` is taken at stage 1, so a change applies to words that enter the decoder from the next cycle on. The decoder's ``unsat`` count is no longer read by the handoff.
+
 Row syndromes
 ^^^^^^^^^^^^^
 
@@ -166,9 +195,9 @@ The stream-start flag is ``start_flag_set`` applied to the hard bits of row 0, c
 Configuration and reset
 ^^^^^^^^^^^^^^^^^^^^^^^
 
-``rel_thresh`` and ``n_burst`` are copied into registers every cycle, reset included, so a word in the first cycle after reset sees them. A change applies to words that arrive from the next cycle on, and is best made between streams.
+``rel_thresh`` and ``n_burst`` are copied into registers every cycle, reset included, so a word in the first cycle after reset sees them. A change of ``rel_thresh`` applies to words that arrive from the next cycle on, and one of ``n_burst`` to words that enter the decoder from the next cycle on. Both are best made between streams.
 
-The synchronous reset clears the held flag, every valid bit of the pipeline, the accumulator select, the transfer state and the end-of-stream delay line. Words presented while reset is asserted are ignored, and the outputs are idle from the cycle after reset is sampled. Datapath registers are not reset: each is qualified by a valid bit or overwritten at row pair 0.
+The synchronous reset clears the held flag, every valid bit of the pipeline, the burst queue's pointers, the previous end run, the accumulator select, the transfer state and the end-of-stream delay line. Words presented while reset is asserted are ignored, and the outputs are idle from the cycle after reset is sampled. Datapath registers are not reset: each is qualified by a valid bit or overwritten at row pair 0.
 
 Input rules
 ^^^^^^^^^^^
@@ -205,6 +234,8 @@ Synthesis of the handoff alone at the slow corner (RVT cells) gives 55,456 flops
      - 1,061
    * - correction popcount
      - 397
+   * - burst stages and queue
+     - about 220
    * - row-position registers, control, configuration
      - about 130
 
@@ -234,6 +265,8 @@ The bench ``dv/units/handoff/tb_handoff.sv`` drives random words (posteriors wei
    * - ``test-handoff-reset``
      - random start state, a reset in mid-frame with words still arriving, and a new stream in the first cycle after reset
      - 116,171
+
+The bench also drives the decoder's input word, with saturated runs placed across every codeword and word boundary and of lengths around ``n_burst``, and computes the marks from the rule above. The model's ``test-model-burst`` decodes every burst of 10 to 600 saturated wrong-sign LLRs at every start position within a codeword, on a clean channel and on AWGN at pre-FEC BER 1e-2, checks that every codeword it touches is marked, and reports the share of codewords marked by AWGN alone at 5e-3 and 1e-2.
 
 All five pass in the simulator, each in about two seconds, and the bench also builds and passes under Verilator. Faults planted by hand in the burst rule, the threshold test, the start-field position, both syndrome constants, the skew direction, the staging rows, the done timing, the accumulator overwrite and the end-of-stream delay were each caught by at least one case.
 
