@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed against the requirements before any RTL was written, by reviewers who had no part in it and who worked concrete cases through it by reading. A second reading of the plan added the cases R1 to R5. Each row gives the failing case, its severity, the fix or the reason for none, and the test or run that covers it. Every test named here is in ``make test`` unless marked otherwise, and its status is in the README's known-issues list when it fails.
+The plan was reviewed against the requirements before any RTL was written, by reviewers who had no part in it and who worked concrete cases through it by reading. A second reading of the plan added the cases R1 to R5, and the review of the reworked burst rule added B1 to B4. Each row gives the failing case, its severity, the fix or the reason for none, and the test or run that covers it. Every test named here is in ``make test`` unless marked otherwise, and its status is in the README's known-issues list when it fails.
 
 .. list-table::
    :header-rows: 1
@@ -25,8 +25,8 @@ The plan was reviewed against the requirements before any RTL was written, by re
    * - 3
      - A saturated wrong-sign burst that ends on a circulant boundary converges to another codeword with saturated posteriors, so its bits are marked reliable and the veto blocks their correction.
      - serious
-     - A codeword is unreliable when its own or a line neighbour's channel hard decisions fail at least ``n_burst`` checks. Convergence is not used for reliability.
-     - ``test-top-circulant-bursts``, ``test-handoff-burst``
+     - A codeword is unreliable when it or a line neighbour takes part in a run of ``n_burst`` saturated LLRs (B1). Convergence is not used for reliability.
+     - ``test-top-circulant-bursts``, ``test-handoff-burst``, ``test-model-burst``
    * - 4
      - A client that repeats a payload equal to the alignment word XOR a fixed-seed PRBS can make the hunt lock on it.
      - serious
@@ -95,10 +95,30 @@ The plan was reviewed against the requirements before any RTL was written, by re
    * - R4
      - A saturated burst over one information circulant is a codeword, so no check fails, its bits are marked reliable and their correction is vetoed.
      - serious
-     - Line order walks across the eight circulants and sends the parity in mid-codeword. Every run of 10 or more inverted LLRs inside a codeword fails at least 8 checks, the default ``n_burst``. A pattern that inverts exactly one circulant's 32 scattered bits is still an inner codeword, and its frame is flagged rather than recovered (a known issue).
+     - Line order walks across the eight circulants and sends the parity in mid-codeword. Every run of 10 or more inverted LLRs inside a codeword fails at least 8 checks, and a saturated one is marked by the run test (B1). A pattern that inverts exactly one circulant's 32 scattered bits is still an inner codeword, and its frame is flagged rather than recovered (a known issue).
      - ``test-ldpc-pkg`` (every run of 10 or more), ``test-top-circulant-burst``
    * - R5
      - A 16-bit burst over the stream-start flag fakes a stream start and disables a whole set.
      - serious
      - A start is sent as 0101 and accepted with at most three mismatches, which no contiguous inversion of a zero field produces.
      - ``test-handoff-start``, ``test-top-start-field-burst``
+   * - B1
+     - At pre-FEC BER 1e-2 the channel-count rule (``unsat >= 8`` in a codeword or a line neighbour) marks 38% of AWGN codewords, so the veto is lost at the operating point it exists for. A saturated burst that converges to another codeword has the same count, flips and posterior strength as a corrected AWGN codeword, so no test on the decoder's result can separate them.
+     - serious
+     - A codeword is marked for a run of ``n_burst`` (default 10) saturated LLRs in it, or across a boundary with a line neighbour. The marks come from the decoder's input word and wait in a queue for the decoded word.
+     - ``test-model-burst`` (every burst of 10 to 600 saturated LLRs at every start, and the AWGN share), ``test-handoff-burst``, ``test-top-circulant-bursts``
+   * - B2
+     - The share of AWGN codewords marked depends on the input scale. At 1e-2, 0.15% are marked at 12 steps per unit amplitude, 7.7% at 14 steps and 46% at 16 steps, more than the old rule.
+     - serious
+     - The interface fixes the input scale (a noise-free bit at +-12), and the model reports the share at larger scales. A programmable saturation level was not added, because the scale is set by the equalizer of the same chip and a compare against a register on all 1,152 lanes costs far more than the fixed test.
+     - ``test-model-burst``
+   * - B3
+     - A burst of 20 over the end of an unreleased frame and positions 0 to 8 of the frame that completes the lock leaves 9 saturated LLRs in the stream's first codeword. It has no left neighbour, so neither run test marks it, and a wrong header bit can stay reliable. The mirror case is the last codeword before a loss of lock.
+     - minor
+     - The missing neighbour at either end of a stream counts as a saturated run of 15, so an edge codeword that starts or ends with a saturated LLR is marked.
+     - ``test-handoff-burst`` (stream edges), ``test-model-burst``
+   * - B4
+     - A polarity slip and slip-back inside a frame inverts whole codewords at +-12. They fail all 32 checks, but no LLR is saturated, so the run tests do not mark them.
+     - minor
+     - A codeword is also marked when it or a line neighbour fails at least 20 checks, which AWGN at the operating point never reaches.
+     - ``test-model-rx`` (slip inside a frame), ``test-handoff-burst``

@@ -28,7 +28,7 @@ Ports
    * - ``i_llr``
      - in
      - 1152 x 5
-     - lane ``l`` in bits ``5l+4..5l``, two's complement (-16..15), positive means bit 0
+     - lane ``l`` in bits ``5l+4..5l``, two's complement (-16..15), positive means bit 0, scaled so that a noise-free bit is +-12
    * - ``o_rx_tvalid``, ``i_rx_tready``
      - out, in
      - 1, 1
@@ -200,7 +200,13 @@ Per codeword the decoder reports the posteriors of the 256 information bits, the
 Soft-to-hard handoff
 ~~~~~~~~~~~~~~~~~~~~
 
-The hard bit is 1 when the posterior is negative. The reliability bit is 1 when ``|P| >= REL_THRESH`` and the codeword is not part of a burst. A channel LLR entering the inner decoder is saturated when its magnitude is at least 15 (-16, -15 or 15). With ``R = N_BURST``, a codeword is part of a burst when it holds a run of at least ``R`` consecutive saturated LLRs in line order, or when the saturated run at its end and the one at the start of the next codeword in line order within the same stream (across word and frame boundaries) are both non-empty and together, each counted up to 15, at least ``R`` long. The second test marks both codewords. ``R = 0`` marks every codeword and ``R`` of 16 or more marks none. A codeword without a neighbour on one side (the first of a stream, the last before the stream ends) is judged on the neighbours it has. An inner correction is an information bit whose hard bit differs from its channel hard decision. The stream-start flag of a block is read from the hard bits of its header field.
+The hard bit is 1 when the posterior is negative. The reliability bit is 1 when ``|P| >= REL_THRESH`` and the codeword is not part of a burst. A channel LLR entering the inner decoder is saturated when its magnitude is at least 15 (-16, -15 or 15). With ``R = N_BURST``, a codeword is part of a burst when
+
+- it holds a run of at least ``R`` consecutive saturated LLRs in line order,
+- the saturated run at its end and the one at the start of the next codeword in line order within the same stream (across word and frame boundaries) are both non-empty and together, each counted up to 15, at least ``R`` long, which marks both codewords, or
+- its own unsatisfied count, or that of the codeword before or after it in line order within the same stream, is at least 20.
+
+``R = 0`` marks every codeword and ``R`` of 16 or more turns the first two tests off. Before the first codeword of a stream and after the last, the missing neighbour counts as a saturated run of 15 and as an unsatisfied count below 20. An inner correction is an information bit whose hard bit differs from its channel hard decision. The stream-start flag of a block is read from the hard bits of its header field.
 
 Receive configuration
 ---------------------
@@ -232,7 +238,7 @@ Receive configuration
 
 With five-bit channel LLRs and three iterations a posterior stays within +-40, so thresholds above 40 would mark every bit unreliable and disable the veto.
 
-Every codeword touched by a run of ``N_BURST`` or more saturated LLRs is part of a burst, wherever the run starts. About 30% of AWGN LLRs saturate near the operating point, so the rule also marks a few AWGN codewords. The share is reported by ``make test-model-burst``.
+Every codeword touched by a run of ``N_BURST`` or more saturated LLRs is part of a burst, wherever the run starts. The rule assumes the input scale of `Ports`_, at which about 30% of AWGN LLRs saturate near the operating point, so it also marks a few AWGN codewords. The share is reported by ``make test-model-burst``, which also shows how it grows at larger input scales.
 
 .. include:: regs.rst
 

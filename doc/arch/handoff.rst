@@ -47,7 +47,7 @@ Ports
    * - ``i_valid``, ``i_tag``, ``i_cw``
      - in
      - ``word_tag_t``, 4 x ``ldpc_cw_t``
-     - one decoded word, codeword ``w`` is row ``2t + w/2``, columns ``256(w%2)`` up, ``unsat`` unused
+     - one decoded word, codeword ``w`` is row ``2t + w/2``, columns ``256(w%2)`` up
    * - ``i_eos``
      - in
      - 1
@@ -84,11 +84,11 @@ Ports
 Operation
 ~~~~~~~~~
 
-A word is not processed when it arrives. It waits in the held-word register until the next word of the stream arrives or ``i_eos`` is seen, because the reliability of its last codeword depends on a saturated run that may continue into the next word's first codeword. That event is the release of the held word, and every output of the word follows it at a fixed distance.
+A word is not processed when it arrives. It waits in the held-word register until the next word of the stream arrives or ``i_eos`` is seen, because the reliability of its last codeword depends on the next word's first codeword. That event is the release of the held word, and every output of the word follows it at a fixed distance.
 
-On arrival we keep only what the rest of the pipeline needs: the hard bit (sign of the posterior), the result of the magnitude test ``|P| >= rel_thresh``, and the word's entry from the burst queue (below). That is 2,053 bits instead of the 9,240 bits of the word as delivered. The magnitude test avoids a negation: for a negative ``P``, ``|P| >= T`` holds exactly when ``~P[6:0] >= T - 1``, and ``T = 0`` is handled on its own.
+On arrival we keep only what the rest of the pipeline needs: the hard bit (sign of the posterior), the result of the magnitude test ``|P| >= rel_thresh``, the four count flags ``unsat >= 20`` and the word's entry from the burst queue (below). That is 2,059 bits instead of the 9,240 bits of the word as delivered. The magnitude test avoids a negation: for a negative ``P``, ``|P| >= T`` holds exactly when ``~P[6:0] >= T - 1``, and ``T = 0`` is handled on its own.
 
-At release the burst flag of each held codeword is its mark from the queue entry, with two additions across the word boundary. Codeword 0 is also marked by the held entry's ``join`` bit, which is cleared for a word that opens a stream (``sof`` and ``sos``). Codeword 3 is also marked by the ``join`` bit of the arriving word's entry, and there is none when the release comes from ``i_eos``. A reliability bit is the magnitude test with the burst flag of its codeword cleared.
+At release the burst flag of each held codeword combines its mark from the queue entry, the joins across the word boundary, and the count flags of itself and its line neighbours (below). A reliability bit is the magnitude test with the burst flag of its codeword cleared.
 
 The released row pair then goes three ways in the same cycle:
 
@@ -142,25 +142,30 @@ The window can rely on the following order.
 Burst rule
 ^^^^^^^^^^
 
-The rule reads the channel LLRs and not the decoder's result. A saturated wrong-sign burst that converges to another codeword cannot be told from a corrected AWGN codeword by anything the decoder reports. In the reference model such codewords have the same unsatisfied count, flip the same number of hard decisions (about half the count) and end with posteriors no stronger, so no test on the count, the flips or the posterior magnitudes marks them without also marking most AWGN codewords that fail 8 or more checks. What does set a burst apart is a run of saturated LLRs. An LLR is saturated when its magnitude is at least 15, which is the values -16, -15 and 15. At our channel's scale of 12 steps per unit amplitude about 30% of AWGN LLRs saturate near the operating point, almost all with the right sign, and a run of 10 of them is rare.
+The rule reads the channel LLRs and not the decoder's result. A saturated wrong-sign burst that converges to another codeword cannot be told from a corrected AWGN codeword by anything the decoder reports. In the reference model such codewords have the same unsatisfied count, flip the same number of hard decisions (about half the count) and end with posteriors no stronger, so no test on the count, the flips or the posterior magnitudes marks them without also marking most AWGN codewords that fail 8 or more checks. What does set a burst apart is a run of saturated LLRs. An LLR is saturated when its magnitude is at least 15, which is the values -16, -15 and 15. At the input scale that the interface requires (a noise-free bit at +-12) about 30% of AWGN LLRs saturate near the operating point, almost all with the right sign, and a run of 10 of them is rare.
 
 With ``R = n_burst``, a codeword is part of a burst when
 
-- it holds a run of at least ``R`` consecutive saturated LLRs in line order, or
-- it and a line neighbour in the same stream (across word and frame boundaries) both have a saturated run at the shared boundary, and the two runs together are at least ``R`` long. Both codewords are then marked.
+- it holds a run of at least ``R`` consecutive saturated LLRs in line order,
+- it and a line neighbour in the same stream (across word and frame boundaries) both have a saturated run at the shared boundary, and the two runs together are at least ``R`` long, in which case both codewords are marked, or
+- its own channel hard decisions or those of a line neighbour in the same stream fail at least 20 of the 32 checks (``unsat``).
 
-``R = 0`` marks every codeword and ``R`` of 16 or more marks none, so the boundary runs are counted up to 15. The default is 10.
+At the start and the end of a stream the missing neighbour counts as a saturated run of 15, so the first codeword of a stream is marked when it starts with a saturated LLR and the last when it ends with one. A burst that crosses the stream edge is then marked on the side that is released. The cost is about 0.3 codewords at each end of a stream under AWGN.
 
-Every codeword touched by a run of ``R`` or more saturated LLRs is marked. A codeword that holds ``R`` of them meets the first test. Where the run crosses a boundary, the runs on both sides of it add up to the part of the burst next to that boundary, or to 15 when a side is fully covered, so the second test holds for both codewords. Saturated AWGN LLRs next to a burst only lengthen these runs. A wrong-sign burst whose LLRs are not saturated is not detected.
+``R = 0`` marks every codeword and ``R`` of 16 or more turns the run tests off, so the boundary runs are counted up to 15. The default is 10. The count test has a fixed level of 20, which AWGN at the operating point never reaches, and it catches a stretch of inverted LLRs that are not saturated, such as a polarity slip and slip-back inside a frame.
 
-The marks are formed from the word that enters the inner decoder (``i_llr_valid``, ``i_llr``), in two register stages.
+Every codeword touched by a run of ``R`` or more saturated LLRs is marked. A codeword that holds ``R`` of them meets the first test. Where the run crosses a boundary, the runs on both sides of it add up to the part of the burst next to that boundary, or to 15 when a side is fully covered, so the second test holds for both codewords. Saturated AWGN LLRs next to a burst only lengthen these runs. A wrong-sign burst whose LLRs are not saturated is detected only through the count test.
 
-- Stage 1 registers, for each codeword, the run flag (a window AND of ``R`` saturated bits at each position, ORed over the codeword) and the lengths of the saturated runs at its start and at its end, each saturating at 15.
-- Stage 2 joins the runs at the three boundaries inside the word, and the run at the start of codeword 0 with the end run of the previous word's codeword 3, kept in a register that the reset clears. It pushes one entry of five bits into the burst queue: the marks of the four codewords from the run flags and the inner joins, and the ``join`` bit of the boundary with the previous word.
+The run marks are formed from the word that enters the inner decoder (``i_llr_valid``, ``i_llr``), in two register stages.
 
-The burst queue holds 32 entries, and every word from the decoder pops the oldest. The decoder keeps the order of its words and drops them only under the reset that also empties the queue, so the head entry always belongs to the arriving word, whatever the decoder's latency. At the decoder latency of 19 cycles the queue holds at most 17 entries. An assertion checks that a word never arrives on an empty queue and that the queue never overflows.
+- Stage 1 registers, for each codeword and each length ``k`` from 1 to 15, whether it holds a run of ``k`` saturated LLRs, and whether it starts and ends with one. Each run of ``k`` is an AND of a run of the largest power of two below ``k`` and of the rest, four levels deep.
+- Stage 2 picks the run flag of length ``R``, turns the start and end codes into lengths, joins the runs at the three boundaries inside the word, and joins the start of codeword 0 with the end run of the previous word's codeword 3, kept in a register that the reset clears. It pushes one entry of seven bits into the burst queue: the marks of the four codewords, the ``join`` bit of the boundary with the previous word, and whether codeword 0 starts and codeword 3 ends with a saturated LLR.
 
-``n_burst`` is taken at stage 1, so a change applies to words that enter the decoder from the next cycle on. The decoder's ``unsat`` count is no longer read by the handoff.
+The burst queue holds 32 entries, and every word from the decoder pops the oldest. The decoder keeps the order of its words and drops them only under the reset that also empties the queue, so the head entry always belongs to the arriving word, whatever the decoder's latency. At the decoder latency of 19 cycles the queue holds at most 18 entries, and it allows a latency of up to 33. An assertion checks that a word never arrives on an empty queue and that the queue never overflows.
+
+At release, codeword 0 takes the held ``join`` bit, or its start flag when the word opens a stream. Codeword 3 takes the ``join`` bit of the arriving word, or its own end flag when the release comes from ``i_eos``. The count test uses the same neighbour structure, with ``unsat >= 20`` formed on arrival.
+
+``n_burst`` is taken at stage 2, so a change applies to words that enter the decoder from the next cycle on.
 
 Row syndromes
 ^^^^^^^^^^^^^
