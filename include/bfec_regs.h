@@ -44,7 +44,7 @@
 
 /* REL_CFG: Handoff reliability settings (RW) */
 #define BFEC_REL_CFG_OFFSET 0x010u
-#define BFEC_REL_CFG_RESET 0x00000818u
+#define BFEC_REL_CFG_RESET 0x00000a18u
 #define BFEC_REL_CFG_THRESH_SHIFT 0u
 #define BFEC_REL_CFG_THRESH_WIDTH 7u
 #define BFEC_REL_CFG_THRESH_MASK 0x0000007fu

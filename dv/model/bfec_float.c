@@ -72,8 +72,12 @@ void bfec_rx_decode_frame_float(bfec_rx_t *rx, const double *llr, int sos, bfec_
     for (int c = 0; c < 1024; c++) {
         int unsat;
         int base = BFEC_COLS * (c / 2) + 256 * (c % 2);
+        unsigned char sat[BFEC_INNER_N];
         bfec_ldpc_decode_float(llr + BFEC_INNER_N * c, post, ch_sign, &unsat);
         f->unsat[c] = (unsigned char)unsat;
+        for (int n = 0; n < BFEC_INNER_N; n++)
+            sat[n] = fabs(llr[BFEC_INNER_N * c + n]) >= BFEC_SAT_LLR - 0.5;
+        bfec_burst_runs(sat, &f->sat_run[c], &f->sat_head[c], &f->sat_tail[c]);
         for (int k = 0; k < BFEC_INNER_K; k++) {
             int hard = post[k] < 0;
             f->hard[base + k] = (unsigned char)hard;

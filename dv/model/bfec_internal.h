@@ -177,6 +177,9 @@ typedef struct {
     unsigned char hard[BFEC_BLOCK_BITS];
     unsigned char strong[BFEC_BLOCK_BITS]; /* posterior magnitude at or above the threshold */
     unsigned char unsat[1024];
+    unsigned char sat_run[1024];  /* longest run of saturated LLRs, up to 15 */
+    unsigned char sat_head[1024]; /* saturated run at the start in line order, up to 15 */
+    unsigned char sat_tail[1024]; /* saturated run at the end, up to 15 */
     int sos;
     long seq;
     long long inner_corr;
@@ -217,6 +220,22 @@ int bfec_rx_framer_state(const bfec_rx_t *rx, int *offset, int *polarity);
 int bfec_rx_rel_thresh(const bfec_rx_t *rx);
 const bfec_window_count_t *bfec_rx_window_count(const bfec_rx_t *rx);
 long bfec_rx_next_seq(bfec_rx_t *rx);
+
+/* BURST RULE: saturated runs of one codeword's channel LLRs in line order, and the marks of a
+   frame given the codewords on either side of it. */
+#define BFEC_SAT_LLR 15 /* an LLR of at least this magnitude is saturated */
+#define BFEC_SAT_RUN_MAX 15
+#define BFEC_UNSAT_HEAVY 20 /* unsatisfied checks that mark a codeword and its neighbours */
+
+typedef struct {
+    int run;   /* saturated run at the shared boundary, 0 when there is no neighbour */
+    int heavy; /* the neighbour fails at least BFEC_UNSAT_HEAVY checks */
+} bfec_burst_edge_t;
+
+void bfec_burst_runs(const unsigned char *sat, unsigned char *run, unsigned char *head,
+                     unsigned char *tail);
+void bfec_burst_marks(const bfec_soft_frame_t *f, const bfec_burst_edge_t *prev,
+                      const bfec_burst_edge_t *next, int n_burst, unsigned char *mark);
 
 /* FLOATING-POINT INNER DECODER */
 void bfec_ldpc_decode_float(const double *llr, double *post, unsigned char *ch_sign, int *unsat);

@@ -44,7 +44,7 @@ struct bfec_rx {
     /* handoff: the last frame waits for the first codeword of the next */
     bfec_soft_frame_t *soft[2];
     int soft_pending;
-    int prev_unsat;  /* last codeword of the frame before the pending one, -1 if none */
+    bfec_burst_edge_t prev_edge;  /* last codeword before the pending frame */
     long seq;
 
     /* window and output */
@@ -71,7 +71,7 @@ void bfec_rx_cfg_default(bfec_rx_cfg_t *cfg)
     cfg->n_lock = 2;
     cfg->n_loss = 4;
     cfg->rel_thresh = 24;
-    cfg->n_burst = 8;
+    cfg->n_burst = 10;
 }
 
 static void out_clear(bfec_rx_t *rx)
@@ -101,7 +101,6 @@ void bfec_rx_init(bfec_rx_t *rx, const bfec_rx_cfg_t *cfg)
     rx->soft[0] = soft0;
     rx->soft[1] = soft1;
     rx->cfg = *cfg;
-    rx->prev_unsat = -1;
     rx->prev_corr_index = -100;
     rx->exact = exact;
     bfec_window_init(rx->win, rx_drain, rx);
@@ -188,19 +187,81 @@ static int start_field_set(const unsigned char *hard)
     return diff <= START_MAX_MISMATCH;
 }
 
+void bfec_burst_runs(const unsigned char *sat, unsigned char *run, unsigned char *head,
+                     unsigned char *tail)
+{
+    int longest = 0;
+    int current = 0;
+    int start = -1;
+
+    for (int n = 0; n < BFEC_INNER_N; n++) {
+        if (sat[n]) {
+            current++;
+            if (current > longest)
+                longest = current;
+        } else {
+            if (start < 0)
+                start = n;
+            current = 0;
+        }
+    }
+    if (start < 0)
+        start = BFEC_INNER_N;
+    *run = (unsigned char)(longest < BFEC_SAT_RUN_MAX ? longest : BFEC_SAT_RUN_MAX);
+    *head = (unsigned char)(start < BFEC_SAT_RUN_MAX ? start : BFEC_SAT_RUN_MAX);
+    *tail = (unsigned char)(current < BFEC_SAT_RUN_MAX ? current : BFEC_SAT_RUN_MAX);
+}
+
+/* Runs that meet at a codeword boundary. */
+static int burst_join(int tail, int head, int n_burst)
+{
+    return tail > 0 && head > 0 && tail + head >= n_burst;
+}
+
+void bfec_burst_marks(const bfec_soft_frame_t *f, const bfec_burst_edge_t *prev,
+                      const bfec_burst_edge_t *next, int n_burst, unsigned char *mark)
+{
+    for (int c = 0; c < 1024; c++) {
+        int before = c > 0 ? f->sat_tail[c - 1] : prev->run;
+        int after = c < 1023 ? f->sat_head[c + 1] : next->run;
+        int heavy = f->unsat[c] >= BFEC_UNSAT_HEAVY;
+        heavy |= c > 0 ? f->unsat[c - 1] >= BFEC_UNSAT_HEAVY : prev->heavy;
+        heavy |= c < 1023 ? f->unsat[c + 1] >= BFEC_UNSAT_HEAVY : next->heavy;
+        if (n_burst == 0)
+            mark[c] = 1;
+        else if (n_burst > BFEC_SAT_RUN_MAX)
+            mark[c] = (unsigned char)heavy;
+        else
+            mark[c] = heavy || f->sat_run[c] >= n_burst ||
+                      burst_join(before, f->sat_head[c], n_burst) ||
+                      burst_join(f->sat_tail[c], after, n_burst);
+    }
+}
+
+/* A stream edge counts as a full saturated run, so a burst across it marks the side released. */
+static void edge_stream(bfec_burst_edge_t *edge)
+{
+    edge->run = BFEC_SAT_RUN_MAX;
+    edge->heavy = 0;
+}
+
 /* Reliability with the burst rule, then the block goes to the window. */
-static void handoff_finish(bfec_rx_t *rx, int next_unsat)
+static void handoff_finish(bfec_rx_t *rx, const bfec_soft_frame_t *next)
 {
     bfec_soft_frame_t *f = rx->soft[0];
     static _Thread_local unsigned char rel[BFEC_BLOCK_BITS];
-    int n_burst = rx->cfg.n_burst;
+    unsigned char mark[1024];
+    bfec_burst_edge_t next_edge;
 
+    edge_stream(&next_edge);
+    if (next) {
+        next_edge.run = next->sat_head[0];
+        next_edge.heavy = next->unsat[0] >= BFEC_UNSAT_HEAVY;
+    }
+    bfec_burst_marks(f, &rx->prev_edge, &next_edge, rx->cfg.n_burst, mark);
     memset(rel, 0, sizeof(rel));
     for (int c = 0; c < 1024; c++) {
-        int before = c > 0 ? f->unsat[c - 1] : rx->prev_unsat;
-        int after = c < 1023 ? f->unsat[c + 1] : next_unsat;
-        int burst = f->unsat[c] >= n_burst || before >= n_burst || after >= n_burst;
-        if (burst) {
+        if (mark[c]) {
             rx->count[BFEC_CNT_BURST_CW]++;
             continue;
         }
@@ -215,7 +276,8 @@ static void handoff_finish(bfec_rx_t *rx, int next_unsat)
     info.sos = f->sos;
     info.start_flag = start_field_set(f->hard);
     rx->count[BFEC_CNT_START_FLAGS] += info.start_flag;
-    rx->prev_unsat = f->unsat[1023];
+    rx->prev_edge.run = f->sat_tail[1023];
+    rx->prev_edge.heavy = f->unsat[1023] >= BFEC_UNSAT_HEAVY;
     rx->soft_pending = 0;
     bfec_window_push(rx->win, f->hard, rel, info.sos || info.start_flag, &info);
 }
@@ -225,10 +287,10 @@ void bfec_rx_soft_frame(bfec_rx_t *rx, const bfec_soft_frame_t *frame)
 {
     if (frame->sos) {
         if (rx->soft_pending)
-            handoff_finish(rx, -1);
-        rx->prev_unsat = -1;
+            handoff_finish(rx, NULL);
+        edge_stream(&rx->prev_edge);
     } else if (rx->soft_pending) {
-        handoff_finish(rx, frame->unsat[0]);
+        handoff_finish(rx, frame);
     }
     memcpy(rx->soft[0], frame, sizeof(*frame));
     rx->soft_pending = 1;
@@ -240,8 +302,8 @@ void bfec_rx_soft_frame(bfec_rx_t *rx, const bfec_soft_frame_t *frame)
 void bfec_rx_end_stream(bfec_rx_t *rx)
 {
     if (rx->soft_pending)
-        handoff_finish(rx, -1);
-    rx->prev_unsat = -1;
+        handoff_finish(rx, NULL);
+    edge_stream(&rx->prev_edge);
     bfec_window_flush(rx->win);
 }
 
@@ -260,8 +322,12 @@ void bfec_rx_decode_frame(bfec_rx_t *rx, const signed char *llr, int sos, bfec_s
         int unsat;
         const signed char *cw = llr + BFEC_INNER_N * c;
         int base = BFEC_COLS * (c / 2) + 256 * (c % 2);
+        unsigned char sat[BFEC_INNER_N];
         bfec_ldpc_decode(cw, post, ch_sign, &unsat);
         f->unsat[c] = (unsigned char)unsat;
+        for (int n = 0; n < BFEC_INNER_N; n++)
+            sat[n] = cw[n] >= BFEC_SAT_LLR || cw[n] <= -BFEC_SAT_LLR;
+        bfec_burst_runs(sat, &f->sat_run[c], &f->sat_head[c], &f->sat_tail[c]);
         for (int k = 0; k < BFEC_INNER_K; k++) {
             int hard = post[k] < 0;
             int mag = post[k] < 0 ? -post[k] : post[k];

@@ -22,6 +22,9 @@ $(MODEL_BUILD)/bfec_rxtest: $(MODEL_DIR)/rxtest.c $(MODEL_DIR)/bfec_check.h $(MO
 $(MODEL_BUILD)/bfec_wintest: $(MODEL_DIR)/wintest.c $(MODEL_DIR)/bfec_check.h $(MODEL_SO)
 	gcc $(MODEL_CFLAGS) -o $@ $< $(MODEL_LINK)
 
+$(MODEL_BUILD)/bfec_bursttest: $(MODEL_DIR)/bursttest.c $(MODEL_DIR)/bfec_check.h $(MODEL_SO)
+	gcc $(MODEL_CFLAGS) -o $@ $< $(MODEL_LINK)
+
 $(MODEL_BUILD)/bfec_perf: $(MODEL_DIR)/perf.c $(MODEL_SO)
 	gcc $(MODEL_CFLAGS) -o $@ $< $(MODEL_LINK)
 
@@ -34,7 +37,7 @@ $(MODEL_VENV)/installed: $(MODEL_DIR)/requirements.txt
 	$(MODEL_PYTHON) -m pip install -q -r $<
 	touch $@
 
-.PHONY: model perf test-model-selftest test-model-rx test-model-window test-model-galois test-model-galois-staircase \
+.PHONY: model perf test-model-selftest test-model-rx test-model-window test-model-burst test-model-galois test-model-galois-staircase \
   test-model-galois-outer test-model-perf-short test-model-perf-burst
 model: $(MODEL_SO)
 
@@ -46,6 +49,11 @@ test-model-rx: $(MODEL_BUILD)/bfec_rxtest
 
 test-model-window: $(MODEL_BUILD)/bfec_wintest
 	@$(RUN) model-window $(MODEL_BUILD)/bfec_wintest
+
+# Share of AWGN codewords that the burst rule marks, and every burst of 10 to 600 saturated LLRs at
+# every start position within a codeword.
+test-model-burst: $(MODEL_BUILD)/bfec_bursttest
+	@$(RUN) model-burst $(MODEL_BUILD)/bfec_bursttest
 
 # The galois decoders take about 0.1 s per staircase and 0.7 s per outer pattern, so the two codes
 # run as separate tests to keep each under a minute.
@@ -65,7 +73,7 @@ test-model-perf-short: $(MODEL_BUILD)/bfec_perf
 test-model-perf-burst: $(MODEL_BUILD)/bfec_perf
 	@$(RUN) model-perf-burst $(MODEL_BUILD)/bfec_perf -P -F -i -n 24 -j $(MODEL_JOBS) -c 0 5e-3
 
-TEST_TARGETS += test-model-selftest test-model-rx test-model-window test-model-galois-staircase test-model-galois-outer \
+TEST_TARGETS += test-model-selftest test-model-rx test-model-window test-model-burst test-model-galois-staircase test-model-galois-outer \
   test-model-perf-short test-model-perf-burst
 
 # PERFORMANCE: 820 frames (2 x 10^8 payload bits) per point, outside the regular suite

@@ -9,8 +9,8 @@ package bfec_tb_pkg;
   localparam longint unsigned FRAME_LLRS = longint'(LINE_BITS);
   localparam int unsigned BLOCK_BITS = ROWS * COLS;
   localparam int unsigned HDR_START_COL = HDR_START_LSB;
-  localparam int LLR_POS = 15;  // noise-free 0
-  localparam int LLR_NEG = -15;  // noise-free 1
+  localparam int LLR_POS = 15;  // saturated 0
+  localparam int LLR_CLEAN = 12;  // noise-free bit at the input scale of the interface
   localparam int LLR_FULL_NEG = -16;  // wrong-sign bursts use the full scale
   localparam int unsigned SEARCH_AHEAD = 24;  // pending frames an output frame is matched against
   localparam int unsigned ALIGN_IMAGE_CW = 200;  // row 100, columns 0..127
@@ -110,7 +110,7 @@ package bfec_tb_pkg;
       end
       4: begin
         addr = REG_REL_CFG;
-        reset = 32'h0000_0818;
+        reset = 32'h0000_0a18;
         writable = 32'h0000_3f7f;
       end
       5: begin
@@ -801,7 +801,7 @@ package bfec_tb_pkg;
       if (cfg.pre_ber > 0.0) begin
         bfec_chan_awgn(line, cfg.pre_ber, 32'(cfg.seed * 7919 + longint'(frame.index)), llr);
       end else begin
-        foreach (llr[p]) llr[p] = (line[p] != 0) ? byte'(LLR_NEG) : byte'(LLR_POS);
+        foreach (llr[p]) llr[p] = (line[p] != 0) ? byte'(-LLR_CLEAN) : byte'(LLR_CLEAN);
       end
       foreach (cfg.imps[i]) inject(cfg.imps[i]);
     endfunction

@@ -88,7 +88,8 @@ package bfec_pkg;
   localparam int unsigned N_LOSS_DEF = 4;
   localparam int unsigned REL_THRESH_W = 7;
   localparam int unsigned REL_THRESH_DEF = 24;
-  localparam int unsigned N_BURST_DEF = 8;
+  localparam int unsigned N_BURST_DEF = 10;  // saturated LLRs in a run
+  localparam int unsigned UNSAT_HEAVY = 20;  // failed checks that mark a codeword and its neighbours
 
   // TYPES
   typedef logic signed [LLR_W-1:0] llr_t;

@@ -12,6 +12,10 @@ module bfec_handoff
     input logic                         i_eos,
     input ldpc_cw_t  [CW_PER_CYCLE-1:0] i_cw,
 
+    // inner decoder input, for the burst rule
+    input logic             i_llr_valid,
+    input llr_t [LANES-1:0] i_llr,
+
     // staircase window
     output logic                                           o_blk_start,
     output blk_info_t                                      o_blk_info,
@@ -27,7 +31,7 @@ module bfec_handoff
 );
 
   localparam int unsigned XFER_GROUPS = COLS / BANKS;
-  localparam int unsigned EOS_DELAY = 2 + XFER_GROUPS;  // past the last column group
+  localparam int unsigned EOS_DELAY = 3 + XFER_GROUPS;  // past the last column group
   localparam int unsigned MAG_W = POST_W - 1;
   localparam logic [WORD_IDX_W-1:0] LAST_WORD = WORD_IDX_W'(FRAME_CYCLES - 1);
 
@@ -52,10 +56,29 @@ module bfec_handoff
     n_burst_r     <= i_cfg.n_burst;
   end
 
+  // BURST RUNS
+  logic [CW_PER_CYCLE-1:0] mark_in;
+  logic                    join_in;
+  logic                    starts_in;
+  logic                    ends_in;
+
+  bfec_handoff_burst u_burst (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_n_burst  (n_burst_r),
+      .i_llr_valid(i_llr_valid),
+      .i_llr      (i_llr),
+      .i_pop      (i_valid),
+      .o_mark     (mark_in),
+      .o_join     (join_in),
+      .o_starts   (starts_in),
+      .o_ends     (ends_in)
+  );
+
   // ARRIVING WORD
   word_bits_t                    hard_in;
   word_bits_t                    relmag_in;
-  logic       [CW_PER_CYCLE-1:0] own_in;
+  logic       [CW_PER_CYCLE-1:0] own_in;  // channel count of at least UNSAT_HEAVY
   logic                          stream_first_in;
 
   // A negative posterior P has |P| >= T exactly when ~P[6:0] >= T - 1, which spares a negation.
@@ -69,7 +92,7 @@ module bfec_handoff
         hard_in[w][k] = negative;
         relmag_in[w][k] = thresh_zero_r || (magnitude >= (negative ? thresh_neg_r : thresh_pos_r));
       end
-      own_in[w] = i_cw[w].unsat >= n_burst_r;
+      own_in[w] = i_cw[w].unsat >= UNSAT_W'(UNSAT_HEAVY);
     end
   end
 
@@ -80,7 +103,10 @@ module bfec_handoff
   logic                          held_r;
   word_tag_t                     held_tag_r;
   logic       [CW_PER_CYCLE-1:0] held_own_r;
-  logic                          left_own_r;  // burst flag of the codeword before the held word
+  logic                          left_own_r;  // heavy flag of the codeword before the held word
+  logic       [CW_PER_CYCLE-1:0] held_mark_r;
+  logic                          held_left_r;  // codeword 0 joins the run before it
+  logic                          held_ends_r;
   word_bits_t                    held_hard_r;
   word_bits_t                    held_relmag_r;
   logic                          release_word;
@@ -89,15 +115,21 @@ module bfec_handoff
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      held_r     <= 1'b0;
-      held_tag_r <= '0;
-      held_own_r <= '0;
-      left_own_r <= 1'b0;
+      held_r      <= 1'b0;
+      held_tag_r  <= '0;
+      held_own_r  <= '0;
+      left_own_r  <= 1'b0;
+      held_mark_r <= '0;
+      held_left_r <= 1'b0;
+      held_ends_r <= 1'b0;
     end else if (i_valid) begin
-      held_r     <= 1'b1;
-      held_tag_r <= i_tag;
-      held_own_r <= own_in;
-      left_own_r <= held_own_r[CW_PER_CYCLE-1] && !stream_first_in;
+      held_r      <= 1'b1;
+      held_tag_r  <= i_tag;
+      held_own_r  <= own_in;
+      left_own_r  <= held_own_r[CW_PER_CYCLE-1] && !stream_first_in;
+      held_mark_r <= mark_in;
+      held_left_r <= stream_first_in ? starts_in : join_in;
+      held_ends_r <= ends_in;
     end else if (i_eos) begin
       held_r <= 1'b0;
     end
@@ -110,27 +142,52 @@ module bfec_handoff
     end
   end
 
-  // BURST RULE
-  logic       [CW_PER_CYCLE+1:0] own_line;  // held codewords with their line neighbours
-  logic       [CW_PER_CYCLE-1:0] burst;
-  word_bits_t                    rel_bits;
+  // BURST FLAGS
+  logic [CW_PER_CYCLE+1:0] own_line;  // heavy flags of the held codewords and their neighbours
+  logic [CW_PER_CYCLE-1:0] burst;
 
   assign own_line = {i_valid && own_in[0], held_own_r, left_own_r};
 
   always_comb begin
     for (int w = 0; w < CW_PER_CYCLE; w++) begin
-      burst[w] = |own_line[w+:3];
-      rel_bits[w] = held_relmag_r[w] & {INNER_K{!burst[w]}};
+      burst[w] = |own_line[w+:3] || held_mark_r[w];
+      if (w == 0) burst[w] |= held_left_r;
+      if (w == CW_PER_CYCLE - 1) burst[w] |= i_valid ? join_in : held_ends_r;
     end
   end
 
-  // RELEASED ROW PAIR
-  row_pair_t release_hard;
-  row_pair_t release_rel;
+  // RELEASE STAGE
+  // The released word is registered with its burst flags and masked here, so that no input
+  // port reaches the enables and data of the syndrome and tile logic.
+  logic                          rls_valid_r;
+  word_tag_t                     rls_tag_r;
+  word_bits_t                    rls_hard_r;
+  word_bits_t                    rls_relmag_r;
+  logic       [CW_PER_CYCLE-1:0] rls_burst_r;
+  logic                          rls_last;
+  row_pair_t                     release_hard;
+  row_pair_t                     release_rel;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) rls_valid_r <= 1'b0;
+    else rls_valid_r <= release_word;
+  end
+
+  always_ff @(posedge i_clk) begin
+    rls_tag_r    <= held_tag_r;
+    rls_hard_r   <= held_hard_r;
+    rls_relmag_r <= held_relmag_r;
+    rls_burst_r  <= burst;
+  end
+
+  assign rls_last = rls_tag_r.word == LAST_WORD;
 
   for (genvar i = 0; i < ROWS_PER_CYCLE; i++) begin : g_row
-    assign release_hard[i] = {held_hard_r[2*i+1], held_hard_r[2*i]};
-    assign release_rel[i]  = {rel_bits[2*i+1], rel_bits[2*i]};
+    assign release_hard[i] = {rls_hard_r[2*i+1], rls_hard_r[2*i]};
+    assign release_rel[i] = {
+      rls_relmag_r[2*i+1] & {INNER_K{!rls_burst_r[2*i+1]}},
+      rls_relmag_r[2*i] & {INNER_K{!rls_burst_r[2*i]}}
+    };
   end
 
   // BLOCK MARKERS
@@ -143,12 +200,12 @@ module bfec_handoff
       release_last_r <= 1'b0;
       o_blk_done     <= 1'b0;
     end else begin
-      o_blk_start    <= release_word && held_tag_r.sof;
-      release_last_r <= release_word && held_tag_r.word == LAST_WORD;
+      o_blk_start    <= rls_valid_r && rls_tag_r.sof;
+      release_last_r <= rls_valid_r && rls_last;
       o_blk_done     <= release_last_r;
-      if (release_word && held_tag_r.sof) begin
-        o_blk_info.sos <= held_tag_r.sos;
-        o_blk_info.start_flag <= start_flag_set(held_hard_r[0][HDR_START_LSB+:START_W]);
+      if (rls_valid_r && rls_tag_r.sof) begin
+        o_blk_info.sos <= rls_tag_r.sos;
+        o_blk_info.start_flag <= start_flag_set(rls_hard_r[0][HDR_START_LSB+:START_W]);
       end
     end
   end
@@ -167,8 +224,8 @@ module bfec_handoff
   bfec_handoff_rsyn u_rsyn (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(release_word),
-      .i_word (held_tag_r.word),
+      .i_valid(rls_valid_r),
+      .i_word (rls_tag_r.word),
       .i_hard (release_hard),
       .o_valid(o_rsyn_valid),
       .o_rsyn (o_rsyn)
@@ -178,9 +235,9 @@ module bfec_handoff
   bfec_handoff_csyn u_csyn (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(release_word),
-      .i_first(held_tag_r.sof),
-      .i_last (held_tag_r.word == LAST_WORD),
+      .i_valid(rls_valid_r),
+      .i_first(rls_tag_r.sof),
+      .i_last (rls_last),
       .i_hard (release_hard),
       .o_valid(o_csyn_valid),
       .o_csyn (o_csyn)
@@ -190,8 +247,8 @@ module bfec_handoff
   bfec_handoff_tile u_tile (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(release_word),
-      .i_word (held_tag_r.word),
+      .i_valid(rls_valid_r),
+      .i_word (rls_tag_r.word),
       .i_hard (release_hard),
       .i_rel  (release_rel),
       .o_valid(o_tile_valid),

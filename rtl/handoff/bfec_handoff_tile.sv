@@ -34,79 +34,83 @@ module bfec_handoff_tile
 
   // SKEWED ROW PAIR
   logic      [TILE_W-1:0] tile_row;
-  logic                   p1_valid_r;
-  logic      [TILE_W-1:0] p1_tile_row_r;
-  logic      [PAIR_W-1:0] p1_pair_r;
-  row_pair_t              p1_hard_r;
-  row_pair_t              p1_rel_r;
+  logic      [PAIR_W-1:0] pair;
+  row_pair_t              skew_hard;
+  row_pair_t              skew_rel;
 
   assign tile_row = i_word[WORD_IDX_W-1-:TILE_W];
+  assign pair     = i_word[PAIR_W-1:0];
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) p1_valid_r <= 1'b0;
-    else p1_valid_r <= i_valid;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_valid) begin
-      p1_tile_row_r <= tile_row;
-      p1_pair_r     <= i_word[PAIR_W-1:0];
-      for (int i = 0; i < ROWS_PER_CYCLE; i++) begin
-        p1_hard_r[i] <= skew(i_hard[i], tile_row);
-        p1_rel_r[i]  <= skew(i_rel[i], tile_row);
-      end
+  always_comb begin
+    for (int i = 0; i < ROWS_PER_CYCLE; i++) begin
+      skew_hard[i] = skew(i_hard[i], tile_row);
+      skew_rel[i]  = skew(i_rel[i], tile_row);
     end
   end
 
   // STAGING
   // The data plane keeps 14 rows and the reliability plane all 16. The reliability plane
-  // goes out a cycle after the data plane, before the next tile row's first pair leaves
-  // the skew register and overwrites rows 0 and 1.
+  // is loaded into the output register a cycle after the data plane, in the same edge at
+  // which the next tile row's first pair overwrites rows 0 and 1.
   logic [DATA_ROWS-1:0][COLS-1:0] stage_data_r;
   logic [     TILE-1:0][COLS-1:0] stage_rel_r;
 
   always_ff @(posedge i_clk) begin
     for (int p = 0; p < PAIRS; p++) begin
-      if (p1_valid_r && p1_pair_r == PAIR_W'(p)) begin
+      if (i_valid && pair == PAIR_W'(p)) begin
         for (int i = 0; i < ROWS_PER_CYCLE; i++) begin
-          stage_rel_r[ROWS_PER_CYCLE*p+i] <= p1_rel_r[i];
-          if (p < PAIRS - 1) stage_data_r[ROWS_PER_CYCLE*p+i] <= p1_hard_r[i];
+          stage_rel_r[ROWS_PER_CYCLE*p+i] <= skew_rel[i];
+          if (p < PAIRS - 1) stage_data_r[ROWS_PER_CYCLE*p+i] <= skew_hard[i];
         end
       end
     end
   end
 
   // TILE WRITES
-  logic              data_phase;
-  logic              rel_phase_r;
-  logic [TILE_W-1:0] rel_tile_row_r;
+  // The output is registered. A plane choice behind the port put a select with 8,192 loads
+  // on the output path.
+  logic                             data_phase;
+  logic                             rel_phase_r;
+  logic [TILE_W-1:0]                rel_tile_row_r;
+  logic [ BANKS-1:0][TILE_BITS-1:0] data_plane;
 
-  assign data_phase = p1_valid_r && p1_pair_r == PAIR_W'(PAIRS - 1);
+  assign data_phase = i_valid && pair == PAIR_W'(PAIRS - 1);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) rel_phase_r <= 1'b0;
-    else rel_phase_r <= data_phase;
+    if (!i_rst_n) begin
+      rel_phase_r <= 1'b0;
+      o_valid     <= 1'b0;
+    end else begin
+      rel_phase_r <= data_phase;
+      o_valid     <= data_phase || rel_phase_r;
+    end
   end
 
   always_ff @(posedge i_clk) begin
-    if (data_phase) rel_tile_row_r <= p1_tile_row_r;
+    if (data_phase) rel_tile_row_r <= tile_row;
   end
-
-  assign o_valid = data_phase || rel_phase_r;
-  assign o_tile.rel = rel_phase_r;
-  assign o_tile.tile_row = rel_phase_r ? rel_tile_row_r : p1_tile_row_r;
 
   for (genvar k = 0; k < BANKS; k++) begin : g_bank
     for (genvar y = 0; y < TILE; y++) begin : g_row
-      logic [TILE-1:0] data_bits;
-
       if (y < DATA_ROWS) begin : g_staged
-        assign data_bits = stage_data_r[y][TILE*k+:TILE];
-      end else begin : g_bypass
-        assign data_bits = p1_hard_r[y-DATA_ROWS][TILE*k+:TILE];
+        assign data_plane[k][TILE*y+:TILE] = stage_data_r[y][TILE*k+:TILE];
+      end else begin : g_direct
+        assign data_plane[k][TILE*y+:TILE] = skew_hard[y-DATA_ROWS][TILE*k+:TILE];
       end
+    end
+  end
 
-      assign o_tile.bank[k][TILE*y+:TILE] = rel_phase_r ? stage_rel_r[y][TILE*k+:TILE] : data_bits;
+  always_ff @(posedge i_clk) begin
+    if (data_phase) begin
+      o_tile.rel      <= 1'b0;
+      o_tile.tile_row <= tile_row;
+      o_tile.bank     <= data_plane;
+    end else if (rel_phase_r) begin
+      o_tile.rel      <= 1'b1;
+      o_tile.tile_row <= rel_tile_row_r;
+      for (int k = 0; k < BANKS; k++) begin
+        for (int y = 0; y < TILE; y++) o_tile.bank[k][TILE*y+:TILE] <= stage_rel_r[y][TILE*k+:TILE];
+      end
     end
   end
 

@@ -44,7 +44,7 @@ package bfec_regs_map_pkg;
 
   // REL_CFG
   localparam logic [REG_ADDR_W-1:0] REG_REL_CFG_ADDR = 12'h010;
-  localparam logic [REG_DATA_W-1:0] REG_REL_CFG_RESET = 32'h0000_0818;
+  localparam logic [REG_DATA_W-1:0] REG_REL_CFG_RESET = 32'h0000_0a18;
   localparam logic [REG_DATA_W-1:0] REG_REL_CFG_WMASK = 32'h0000_3f7f;
   localparam int unsigned REL_CFG_THRESH_LSB = 0;
   localparam int unsigned REL_CFG_THRESH_W = 7;

@@ -125,6 +125,8 @@ module bfec_top
       .i_tag(ld_tag),
       .i_eos(ld_eos),
       .i_cw(ld_cw),
+      .i_llr_valid(fr_valid),
+      .i_llr(fr_llr),
       .o_blk_start(ho_blk_start),
       .o_blk_info(ho_blk_info),
       .o_blk_done(ho_blk_done),

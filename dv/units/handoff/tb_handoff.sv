@@ -4,14 +4,17 @@ module tb_handoff;
   import "DPI-C" function longint bfec_sc_syndrome(input byte unsigned bits[SC_N]);
 
   // INTERFACE TIMING, cycles after the release of a row pair or the arrival of a word
-  localparam int LAT_START = 1;
-  localparam int LAT_DATA_TILE = 1;
-  localparam int LAT_REL_TILE = 2;
-  localparam int LAT_RSYN = 2;
-  localparam int LAT_DONE = 2;
-  localparam int LAT_CSYN = 2;
-  localparam int LAT_EOS = 18;
+  localparam int LAT_START = 2;
+  localparam int LAT_DATA_TILE = 2;
+  localparam int LAT_REL_TILE = 3;
+  localparam int LAT_RSYN = 3;
+  localparam int LAT_DONE = 3;
+  localparam int LAT_CSYN = 3;
+  localparam int LAT_EOS = 19;
   localparam int LAT_CORR = 3;
+
+  localparam int RUN_MAX = 15;  // runs are counted up to this length at a boundary
+  localparam int MAX_DEC_LAT = 40;
 
   localparam int GROUPS = COLS / BANKS;
   localparam int CODES_PER_FRAME = CW_PER_FRAME;
@@ -26,6 +29,8 @@ module tb_handoff;
   word_tag_t tag;
   logic eos;
   ldpc_cw_t [CW_PER_CYCLE-1:0] cw;
+  logic llr_valid;
+  llr_t [LANES-1:0] llr;
 
   logic blk_start;
   blk_info_t blk_info;
@@ -49,6 +54,8 @@ module tb_handoff;
       .i_tag(tag),
       .i_eos(eos),
       .i_cw(cw),
+      .i_llr_valid(llr_valid),
+      .i_llr(llr),
       .o_blk_start(blk_start),
       .o_blk_info(blk_info),
       .o_blk_done(blk_done),
@@ -86,6 +93,7 @@ module tb_handoff;
     int frames;
     int gap_pct;  // chance of an idle cycle before a word
     int unsigned unsat[];
+    bit [INNER_N-1:0] sat[];  // saturated channel LLRs of each codeword, line order
     bit burst[];
     ho_block blocks[];
   endclass
@@ -198,6 +206,53 @@ module tb_handoff;
     return field;
   endfunction
 
+  function automatic bit [INNER_N-1:0] run_at(int first, int length);
+    bit [INNER_N-1:0] run;
+    run = '0;
+    for (int n = first; n < first + length && n < INNER_N; n++) run[n] = 1'b1;
+    return run;
+  endfunction
+
+  // Saturation pattern of one codeword: AWGN-like scatter, none, a run near the burst length
+  // inside the codeword or at one of its ends, or a long run.
+  function automatic bit [INNER_N-1:0] random_sat(int n_burst);
+    bit [INNER_N-1:0] sat;
+    int pick;
+    int length;
+    int level;
+    level = (n_burst > 0 && n_burst <= RUN_MAX) ? n_burst : 10;
+    sat   = '0;
+    pick  = $urandom_range(99, 0);
+    if (pick < 55) begin
+      for (int n = 0; n < INNER_N; n++) sat[n] = $urandom_range(9, 0) < 3;
+    end else if (pick < 70) begin
+      sat = '0;
+    end else if (pick < 80) begin
+      length = level - 2 + $urandom_range(4, 0);
+      if (length < 1) length = 1;
+      sat = run_at($urandom_range(INNER_N - length - 1, 1), length);
+    end else if (pick < 92) begin
+      length = $urandom_range(level + 2, 1);
+      if ($urandom_range(1, 0) == 1) sat = run_at(0, length);
+      else sat = run_at(INNER_N - length, length);
+      if ($urandom_range(3, 0) == 0) sat |= run_at($urandom_range(INNER_N - 1, 0), 4);
+    end else if (pick < 97) begin
+      length = $urandom_range(INNER_N, 16);
+      sat = run_at($urandom_range(INNER_N - length, 0), length);
+    end else begin
+      sat = '1;
+    end
+    return sat;
+  endfunction
+
+  function automatic llr_t sat_llr(bit saturated);
+    int pick;
+    pick = $urandom_range(2, 0);
+    if (saturated) return (pick == 0) ? llr_t'(15) : ((pick == 1) ? llr_t'(-15) : llr_t'(-16));
+    if (pick == 0) return ($urandom_range(1, 0) == 1) ? llr_t'(14) : llr_t'(-14);
+    return llr_t'($urandom_range(28, 0) - 14);
+  endfunction
+
   function automatic ho_stream new_stream(rx_cfg_t c, int frames, int gap_pct);
     ho_stream s;
     s = new;
@@ -205,17 +260,16 @@ module tb_handoff;
     s.frames = frames;
     s.gap_pct = gap_pct;
     s.unsat = new[frames * CODES_PER_FRAME];
+    s.sat = new[frames * CODES_PER_FRAME];
     s.burst = new[frames * CODES_PER_FRAME];
     s.blocks = new[frames];
     for (int i = 0; i < frames * CODES_PER_FRAME; i++) begin
       int pick;
       pick = $urandom_range(99, 0);
-      if (pick < 80) s.unsat[i] = $urandom_range(5, 0);
-      else if (pick < 90)
-        s.unsat[i] = $urandom_range(c.n_burst + 1, (c.n_burst > 0) ? c.n_burst - 1 : 0);
-      else if (pick < 95) s.unsat[i] = INNER_M;
+      if (pick < 90) s.unsat[i] = $urandom_range(UNSAT_HEAVY - 2, 0);
+      else if (pick < 97) s.unsat[i] = $urandom_range(UNSAT_HEAVY + 1, UNSAT_HEAVY - 1);
       else s.unsat[i] = $urandom_range(INNER_M, 0);
-      if (s.unsat[i] > INNER_M) s.unsat[i] = INNER_M;
+      s.sat[i] = random_sat(c.n_burst);
     end
     for (int f = 0; f < frames; f++) begin
       s.blocks[f] = new;
@@ -232,15 +286,64 @@ module tb_handoff;
     return s;
   endfunction
 
-  // The burst rule over the whole stream in line order, after any directed edits of unsat.
+  function automatic int longest_run(bit [INNER_N-1:0] sat);
+    int best;
+    int current;
+    best = 0;
+    current = 0;
+    for (int n = 0; n < INNER_N; n++) begin
+      current = sat[n] ? current + 1 : 0;
+      if (current > best) best = current;
+    end
+    return best;
+  endfunction
+
+  function automatic int start_run(bit [INNER_N-1:0] sat);
+    int length;
+    length = 0;
+    while (length < INNER_N && sat[length]) length++;
+    return length;
+  endfunction
+
+  function automatic int end_run(bit [INNER_N-1:0] sat);
+    int length;
+    length = 0;
+    while (length < INNER_N && sat[INNER_N-1-length]) length++;
+    return length;
+  endfunction
+
+  function automatic int capped(int length);
+    return (length > RUN_MAX) ? RUN_MAX : length;
+  endfunction
+
+  // Codewords i and i+1 share a boundary with saturated runs that add up to the burst length.
+  function automatic bit boundary_run(ho_stream s, int i);
+    int tail;
+    int head;
+    tail = end_run(s.sat[i]);
+    head = start_run(s.sat[i+1]);
+    return tail > 0 && head > 0 && capped(tail) + capped(head) >= int'(s.cfg.n_burst);
+  endfunction
+
+  // The burst rule over the whole stream in line order, after any directed edits.
   function automatic void mark_bursts(ho_stream s);
     int n;
+    int r;
     n = s.frames * CODES_PER_FRAME;
+    r = s.cfg.n_burst;
     for (int i = 0; i < n; i++) begin
       bit hit;
-      hit = s.unsat[i] >= s.cfg.n_burst;
-      if (i > 0) hit |= s.unsat[i-1] >= s.cfg.n_burst;
-      if (i < n - 1) hit |= s.unsat[i+1] >= s.cfg.n_burst;
+      hit = s.unsat[i] >= UNSAT_HEAVY;
+      if (i > 0) hit |= s.unsat[i-1] >= UNSAT_HEAVY;
+      if (i < n - 1) hit |= s.unsat[i+1] >= UNSAT_HEAVY;
+      if (r == 0) hit = 1'b1;
+      if (r > 0 && r <= RUN_MAX) begin
+        hit |= longest_run(s.sat[i]) >= r;
+        if (i > 0) hit |= boundary_run(s, i - 1);
+        else hit |= start_run(s.sat[i]) > 0;
+        if (i < n - 1) hit |= boundary_run(s, i);
+        else hit |= end_run(s.sat[i]) > 0;
+      end
       s.burst[i] = hit;
     end
     for (int f = 0; f < s.frames; f++) begin
@@ -263,22 +366,56 @@ module tb_handoff;
     return post_t'(($urandom_range(1, 0) == 1) ? -magnitude : magnitude);
   endfunction
 
+  // INNER DECODER STAND-IN
+  // The stimulus drives the decoder's input side. The decoded word, its tag and eos reach the
+  // handoff dec_lat cycles later, and a reset drops what is in flight, as in the decoder.
+  int dec_lat = 19;
+  logic st_valid;
+  word_tag_t st_tag;
+  logic st_eos;
+  ldpc_cw_t [CW_PER_CYCLE-1:0] st_cw;
+  logic pipe_valid[MAX_DEC_LAT];
+  logic pipe_eos[MAX_DEC_LAT];
+  word_tag_t pipe_tag[MAX_DEC_LAT];
+  ldpc_cw_t [CW_PER_CYCLE-1:0] pipe_cw[MAX_DEC_LAT];
+
+  always @(posedge clk) begin
+    for (int i = MAX_DEC_LAT - 1; i > 0; i--) begin
+      pipe_valid[i] <= rst_n && pipe_valid[i-1];
+      pipe_eos[i]   <= rst_n && pipe_eos[i-1];
+      pipe_tag[i]   <= pipe_tag[i-1];
+      pipe_cw[i]    <= pipe_cw[i-1];
+    end
+    pipe_valid[0] <= rst_n && st_valid;
+    pipe_eos[0]   <= rst_n && st_eos;
+    pipe_tag[0]   <= st_tag;
+    pipe_cw[0]    <= st_cw;
+  end
+
+  assign valid = pipe_valid[dec_lat-1];
+  assign eos   = pipe_eos[dec_lat-1];
+  assign tag   = pipe_tag[dec_lat-1];
+  assign cw    = pipe_cw[dec_lat-1];
+
   task automatic idle(int cycles);
     repeat (cycles) begin
       @(negedge clk);
-      valid = 1'b0;
-      eos   = 1'b0;
-      tag   = word_tag_t'($urandom);
+      st_valid  = 1'b0;
+      st_eos    = 1'b0;
+      llr_valid = 1'b0;
+      st_tag    = word_tag_t'($urandom);
       for (int w = 0; w < CW_PER_CYCLE; w++) begin
-        cw[w].unsat = UNSAT_W'($urandom);
-        for (int k = 0; k < INNER_K; k += 32) cw[w].ch_sign[k+:32] = $urandom;
-        for (int k = 0; k < INNER_K; k += 4) cw[w].post[k+:4] = $urandom;
+        st_cw[w].unsat = UNSAT_W'($urandom);
+        for (int k = 0; k < INNER_K; k += 32) st_cw[w].ch_sign[k+:32] = $urandom;
+        for (int k = 0; k < INNER_K; k += 4) st_cw[w].post[k+:4] = $urandom;
       end
+      for (int l = 0; l < LANES; l += 6) llr[l+:6] = $urandom;
     end
   endtask
 
   task automatic drive_word(ho_stream s, int f, int t);
     ldpc_cw_t [CW_PER_CYCLE-1:0] word;
+    llr_t [LANES-1:0] word_llr;
     ho_block b;
     word_info_t info;
     int corr;
@@ -292,6 +429,7 @@ module tb_handoff;
       row = ROWS_PER_CYCLE * t + w / 2;
       col0 = INNER_K * (w % 2);
       word[w].unsat = UNSAT_W'(s.unsat[line_cw]);
+      for (int n = 0; n < INNER_N; n++) word_llr[INNER_N*w+n] = sat_llr(s.sat[line_cw][n]);
       if (s.burst[line_cw]) n_burst_cw++;
       else n_reliable_cw++;
       for (int k = 0; k < INNER_K; k++) begin
@@ -318,18 +456,21 @@ module tb_handoff;
     info.corr   = corr;
     @(negedge clk);
     words_sent.push_back(info);
-    valid = 1'b1;
-    eos = 1'b0;
-    tag.sof = t == 0;
-    tag.sos = b.sos;
-    tag.word = WORD_IDX_W'(t);
-    cw = word;
+    st_valid = 1'b1;
+    st_eos = 1'b0;
+    st_tag.sof = t == 0;
+    st_tag.sos = b.sos;
+    st_tag.word = WORD_IDX_W'(t);
+    st_cw = word;
+    llr_valid = 1'b1;
+    llr = word_llr;
   endtask
 
   task automatic drive_eos();
     @(negedge clk);
-    valid = 1'b0;
-    eos   = 1'b1;
+    st_valid  = 1'b0;
+    st_eos    = 1'b1;
+    llr_valid = 1'b0;
   endtask
 
   task automatic run_stream(ho_stream s, bit with_eos);
@@ -346,7 +487,7 @@ module tb_handoff;
     if (with_eos) begin
       idle($urandom_range(2, 0));
       drive_eos();
-      idle(1);
+      idle(dec_lat + 1);
     end
   endtask
 
@@ -651,24 +792,45 @@ module tb_handoff;
   end
 
   // TEST CASES
-  // Directed bursts: isolated high counts at the word, frame and stream edges.
-  function automatic void place_edge_bursts(ho_stream s, int burst_level);
+  // Directed runs at the word, frame and stream edges. Pair (i, i+1) gets an end run and a
+  // start run that add up to the burst length plus sum_offset.
+  function automatic void boundary_pair(ho_stream s, int i, int sum_offset);
+    int r;
+    int tail;
+    int head;
+    r = s.cfg.n_burst;
+    tail = $urandom_range(r - 1, 1);
+    head = r + sum_offset - tail;
+    if (head < 1) head = 1;
+    s.sat[i]   = run_at(INNER_N - tail, tail);
+    s.sat[i+1] = run_at(0, head);
+  endfunction
+
+  function automatic void place_edge_runs(ho_stream s);
     int n;
+    int r;
     n = s.frames * CODES_PER_FRAME;
-    for (int i = 0; i < n; i++) s.unsat[i] = $urandom_range(burst_level - 1, 0);
-    s.unsat[0] = burst_level;  // first codeword of the stream
-    s.unsat[4*10+3] = burst_level;  // last codeword of word 10
-    s.unsat[4*21] = burst_level;  // first codeword of word 21
-    s.unsat[4*40+1] = burst_level;  // inside word 40
-    s.unsat[4*41+2] = INNER_M;
-    if (s.frames > 1) begin
-      s.unsat[CODES_PER_FRAME-1]   = INNER_M;  // last codeword of frame 0
-      s.unsat[2*CODES_PER_FRAME-4] = burst_level;  // first codeword of the last word of frame 1
+    r = s.cfg.n_burst;
+    for (int i = 0; i < n; i++) begin
+      s.unsat[i] = $urandom_range(UNSAT_HEAVY - 1, 0);
+      s.sat[i]   = '0;
+      if ($urandom_range(3, 0) == 0) s.sat[i] = run_at($urandom_range(INNER_N - r, 1), r - 1);
     end
-    if (s.frames > 2) s.unsat[2*CODES_PER_FRAME] = burst_level;  // first codeword of frame 2
-    s.unsat[n-1] = burst_level;  // last codeword of the stream
+    s.sat[0] = run_at(0, 1);  // short runs at both stream edges
+    boundary_pair(s, 4 * 10 + 3, 0);  // across words 10 and 11
+    boundary_pair(s, 4 * 20 + 3, -1);  // one short across words 20 and 21
+    boundary_pair(s, 4 * 40 + 1, 1);  // inside word 40
+    s.sat[4*50+3] = run_at(INNER_N - 20, 20);  // long end run, one bit after it
+    s.sat[4*51] = run_at(0, 1);
+    s.sat[4*60+2] = run_at(100, r);  // inside a codeword
+    s.sat[4*61+2] = run_at(100, r - 1);
+    s.unsat[4*70+3] = UNSAT_HEAVY;  // heavy at word edges
+    s.unsat[4*80] = INNER_M;
+    if (s.frames > 1) boundary_pair(s, CODES_PER_FRAME - 1, 0);  // across frames 0 and 1
+    if (s.frames > 2) boundary_pair(s, 2 * CODES_PER_FRAME - 1, -1);
+    s.sat[n-1] = run_at(INNER_N - 2, 2);
     for (int i = 0; i < 30; i++)
-    s.unsat[$urandom_range(n-1, 0)] = burst_level + $urandom_range(2, 0);
+    boundary_pair(s, $urandom_range(n - 2, 0), $urandom_range(2, 0) - 1);
   endfunction
 
   task automatic case_full();
@@ -679,30 +841,43 @@ module tb_handoff;
     run_stream(s, 1'b1);
   endtask
 
+  // The shortest decoder latency that the queue allows, and random burst lengths.
   task automatic case_gaps();
     ho_stream s;
-    s = new_stream(make_cfg($urandom_range(100, 20), $urandom_range(12, 3)), 2, 30);
+    dec_lat = 2;
+    s = new_stream(make_cfg($urandom_range(100, 20), $urandom_range(15, 1)), 2, 30);
     run_stream(s, 1'b1);
     idle($urandom_range(40, 1));
     s = new_stream(make_cfg($urandom_range(127, 0), $urandom_range(33, 1)), 2, 10);
     run_stream(s, 1'b1);
   endtask
 
+  // A decoder latency near the queue depth.
   task automatic case_burst();
     ho_stream s;
-    // stream A ends on a burst, and stream B starts right after without one
+    dec_lat = 33;
+    // stream A ends without a run and stream B starts right after with a short one, which its
+    // stream edge marks and a join with stream A would not
     s = new_stream(make_cfg(REL_THRESH_DEF, N_BURST_DEF), 3, 5);
-    place_edge_bursts(s, N_BURST_DEF);
+    place_edge_runs(s);
+    s.sat[3*CODES_PER_FRAME-1] = '0;
     run_stream(s, 1'b1);
     s = new_stream(make_cfg(REL_THRESH_DEF, 12), 2, 0);
-    place_edge_bursts(s, 12);
-    s.unsat[0] = 0;
-    s.unsat[1] = 0;
+    place_edge_runs(s);
+    s.sat[0] = run_at(0, 2);
     run_stream(s, 1'b1);
-    // the extremes of the threshold and burst level
+    s = new_stream(make_cfg(REL_THRESH_DEF, 1), 1, 0);
+    place_edge_runs(s);
+    run_stream(s, 1'b1);
+    s = new_stream(make_cfg(REL_THRESH_DEF, RUN_MAX), 1, 10);
+    place_edge_runs(s);
+    run_stream(s, 1'b1);
+    // the extremes of the threshold and burst length
     s = new_stream(make_cfg(0, N_BURST_DEF), 1, 0);
     run_stream(s, 1'b1);
     s = new_stream(make_cfg(1, 0), 1, 0);
+    run_stream(s, 1'b1);
+    s = new_stream(make_cfg(127, RUN_MAX + 1), 1, 0);
     run_stream(s, 1'b1);
     s = new_stream(make_cfg(127, 33), 1, 20);
     run_stream(s, 1'b1);
@@ -749,10 +924,12 @@ module tb_handoff;
 
   initial begin
     rst_n = 1'b0;
-    valid = 1'b0;
-    eos   = 1'b0;
-    tag   = '0;
-    for (int w = 0; w < CW_PER_CYCLE; w++) cw[w] = '0;
+    st_valid = 1'b0;
+    st_eos = 1'b0;
+    st_tag = '0;
+    for (int w = 0; w < CW_PER_CYCLE; w++) st_cw[w] = '0;
+    llr_valid = 1'b0;
+    llr = '0;
     cfg = RX_CFG_DEF;
     if (!$value$plusargs("CASE=%s", case_name)) case_name = "full";
     idle(4);
@@ -767,7 +944,7 @@ module tb_handoff;
       "reset": case_reset();
       default: $fatal(1, "unknown case %s", case_name);
     endcase
-    idle(LAT_EOS + 8);
+    idle(LAT_EOS + dec_lat + 8);
 
     // CLOSING CHECKS
     if (exp_start.size() || exp_rsyn.size() || exp_tile.size() || exp_done.size() ||

@@ -3,6 +3,7 @@ module tb_ldpc_pkg;
   import bfec_ldpc_pkg::*;
 
   localparam int unsigned MIN_RUN = 10;
+  localparam int unsigned RUN_UNSAT_MIN = 8;  // checks that every run of MIN_RUN must fail
   localparam int unsigned MIN_GIRTH = 6;
   localparam int unsigned ENCODE_TRIALS = 2000;
   localparam int unsigned NODES = INNER_M + INNER_N;  // checks first, then line positions
@@ -244,7 +245,7 @@ module tb_ldpc_pkg;
         "runs of %0d or more inverted positions: %0d runs, at least %0d unsatisfied (%0d..%0d)",
         MIN_RUN, runs, floor_unsat, worst_first, worst_last);
     expect_true(runs == (INNER_N - MIN_RUN + 1) * (INNER_N - MIN_RUN + 2) / 2, "run count");
-    expect_true(floor_unsat >= N_BURST_DEF, $sformatf(
+    expect_true(floor_unsat >= RUN_UNSAT_MIN, $sformatf(
                 "a run leaves only %0d unsatisfied", floor_unsat));
 
     all_inverted = '0;

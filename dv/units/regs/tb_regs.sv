@@ -99,7 +99,7 @@ module tb_regs;
     map_entry(R_VERSION, "VERSION", 12'h004, RO, 32'h0001_0000, MAX);
     map_entry(R_CTRL, "CTRL", 12'h008, RW, 32'h0000_0001, 32'h0000_0003);
     map_entry(R_FR_CFG, "FR_CFG", 12'h00C, RW, 32'h0004_0218, 32'h0007_077F);
-    map_entry(R_REL_CFG, "REL_CFG", 12'h010, RW, 32'h0000_0818, 32'h0000_3F7F);
+    map_entry(R_REL_CFG, "REL_CFG", 12'h010, RW, 32'h0000_0A18, 32'h0000_3F7F);
     map_entry(R_TX_STATUS, "TX_STATUS", 12'h014, RW, 32'h0000_0000, 32'h0000_00FF);
     map_entry(R_BER_CFG, "BER_CFG", 12'h018, RW, 32'h0000_000A, 32'h0000_000F);
     map_entry(R_RX_STATE, "RX_STATE", 12'h020, RO, 32'h0, 32'h0000_0003);
