@@ -45,7 +45,7 @@ We chose the following constants ourselves, and the checks named here confirm th
 
 - The alignment word was found by a random search with local improvement for a peak aperiodic sidelobe of 10 at weight 64. The model's self-test recomputes both.
 - The field polynomials are x^11 + x^2 + 1 and x^14 + x^10 + x^6 + x + 1, both primitive. The generators are the products of the minimal polynomials of the odd powers of alpha up to 2t - 1, and the galois package checks them independently.
-- The inner code's shifts were found by a search over the eight ``A(q)``, the assignment of the odd ``D(q)`` and the line order, for the largest minimum number of unsatisfied checks over every run of at least 10 inverted LLRs inside a codeword. The best found is 8, which is close to what random syndromes over some 40,000 runs allow, so we set ``n_burst`` to 8.
+- The inner code's shifts were found by a search over the eight ``A(q)``, the assignment of the odd ``D(q)`` and the line order, for the largest minimum number of unsatisfied checks over every run of at least 10 inverted LLRs inside a codeword. The best found is 8, which is close to what random syndromes over some 40,000 runs allow. The burst rule no longer marks a codeword at 8, because AWGN at the operating point also fails 8 checks in 15% of codewords.
 - The inner decoder's normalization is 0.75, done as ``n - (n >> 2)``.
 - The stream-start field is sent as 0101 rather than as ones, so that a burst cannot fake it.
 

@@ -98,14 +98,14 @@ On the four units that were routed (see Layout), the routed slack at the slow co
      - 1 min 42 s
      - 1.65
    * - ``bfec_handoff``
-     - 336,069
-     - 55,456
-     - 45,289
+     - 376,624
+     - 64,096
+     - 50,428
      - 0
-     - 1
-     - 8
-     - 2 min 44 s
-     - 1.79
+     - 103
+     - 344
+     - 2 min 38 s
+     - 1.90
    * - ``bfec_framer``
      - 597,899
      - 79,028
@@ -162,10 +162,10 @@ Each unit meets the clock by the estimate, several of them by a few picoseconds.
      - ``bfec_sc_win_commit.sv`` line 343 to ``bfec_sc_win_dq.sv`` line 86, 50 levels
      - -645 (ideal clock), 200 or more endpoints negative
    * - ``bfec_handoff``
-     - ``u_tile.rel_phase_r``
-     - ``o_tile``
-     - ``bfec_handoff_tile.sv`` line 88 to the output select at line 109
-     - 1 (estimate)
+     - ``i_valid``
+     - ``u_burst.rd_ptr_r``
+     - the input's tree of about 2,100 loads in ``bfec_handoff.sv`` to ``bfec_handoff_burst.sv``, the queue's read pointer
+     - 103 (estimate)
    * - ``bfec_ldpc_dec``
      - ``u_cnu.q_r``
      - ``u_cnu.root_r``

@@ -95,6 +95,8 @@ Checks
      - the window alone on blocks with random errors near its threshold, both schedules: after every pass each stored syndrome equals the syndrome of the stored bits, and no delta queue overflows; the shared bit of two decodes committed in one cycle at the half boundary is flipped once (even and odd passes, one and two stale decodes); a reliable bit vetoes its decodes; the ordered refusal case below
    * - ``test-model-galois`` (``-staircase`` and ``-outer``)
      - the galois package rebuilds both codes from the field polynomials in ``bfec_gf_pkg.sv`` and confirms both generators, then decodes random correctable and uncorrectable patterns that the model must decode identically, and checks the row codes and outer codewords of transmitted frames
+   * - ``test-model-burst``
+     - the burst rule: the share of codewords marked by AWGN alone at pre-FEC BER 5e-3 and 1e-2 after the receiver's inner decoding (64 frames each, at most 1%), and at 1e-2 with input scales of 14 and 16 steps (reported only); every burst of 1 to 600 saturated wrong-sign LLRs at every start position within a codeword, noise-free and at 1e-2, marks every codeword it touches when it is 10 or longer, and on the noise-free channel nothing else except beside a codeword that fails 20 checks; runs of 1 to 9 at both stream edges; ``n_burst`` 0 and 16
    * - ``test-model-perf-short``
      - 24 frames at pre-FEC BER 1e-2 through both chains, no output error
    * - ``test-model-perf-burst``
@@ -145,7 +147,7 @@ Performance
 
 ``make perf`` runs the performance sweeps with ``build/model/bfec_perf``, using every core (``MODEL_JOBS``) in separate processes, and writes each table to ``build/model`` as well. Each point decodes 820 frames (2.0 x 10^8 payload bits) of random payload. Each process sends its own stream, with four lead-in and six run-out frames that are not counted, so that every counted frame has been decoded by all its sets. The fixed-point chain goes through the framer and the cycle-exact window. The floating-point chain is framed ideally and uses the same window. A silent failure is an output frame with ``tuser`` clear that differs from its payload.
 
-The runs below were made with ``make perf`` and the default configuration (``rel_thresh`` 24) on an 8-core machine shared with other jobs. The three sweeps took 12 minutes of wall time and 23 CPU minutes in all. Post-FEC BER counts every wrong payload bit of the counted frames, flagged or not. Flagged frames are those with ``tuser`` set, and a false flag is a flagged frame without a wrong bit.
+The runs below were made with ``make perf MODEL_JOBS=2`` and the default configuration (``rel_thresh`` 24, ``n_burst`` 10) on an 8-core machine shared with other jobs. The job count sets how the frames are split into streams and seeds, so another count gives other figures from the same model. The three sweeps took 48 minutes of wall time on the loaded machine. Post-FEC BER counts every wrong payload bit of the counted frames, flagged or not. Flagged frames are those with ``tuser`` set, and a false flag is a flagged frame without a wrong bit.
 
 .. list-table:: Waterfall, AWGN, 820 frames a point (``perf-waterfall.txt``)
    :header-rows: 1
@@ -158,52 +160,52 @@ The runs below were made with ``make perf`` and the default configuration (``rel
      - Float flagged
    * - 3.56
      - 1.69e-2
-     - 1.2e-3
+     - 9.4e-3
      - 820
-     - 1.9e-3
+     - 2.2e-3
      - 820
    * - 3.59
      - 1.66e-2
-     - 1.3e-2
+     - 5.1e-4
      - 820
-     - 1.5e-3
-     - 816
+     - 7.0e-4
+     - 766
    * - 3.62
      - 1.63e-2
-     - 2.1e-3
-     - 815
-     - 4.9e-5
-     - 693
+     - 1.2e-4
+     - 770
+     - 9.0e-6
+     - 447
    * - 3.65
      - 1.60e-2
-     - 5.9e-5
-     - 706
-     - 4.1e-6
-     - 327
+     - 1.4e-5
+     - 508
+     - 2.6e-7
+     - 141
    * - 3.68
      - 1.57e-2
-     - 8.2e-6
-     - 452
-     - 1.2e-7
-     - 107
+     - 5.7e-7
+     - 179
+     - 0
+     - 38
    * - 3.71
      - 1.54e-2
-     - 5.1e-7
-     - 159
-     - 3.0e-8
-     - 43
+     - 5.0e-8
+     - 45
+     - 0
+     - 18
    * - 3.74
      - 1.51e-2
      - 0
-     - 53
-     - 0
      - 14
+     - 0
+     - 4
    * - 3.77
      - 1.49e-2
-     - 2.5e-8
-     - 20
      - 0
-     - 2
+     - 4
+     - 0
+     - 0
 
 .. list-table:: Targets
    :header-rows: 1
@@ -212,16 +214,16 @@ The runs below were made with ``make perf`` and the default configuration (``rel
      - Result
      - Run
    * - fixed-point loss at most 0.1 dB at post-FEC BER 1e-5
-     - 0.038 dB (fixed 3.677 dB, float 3.639 dB Es/N0), met
+     - 0.034 dB (fixed 3.653 dB, float 3.619 dB Es/N0), met
      - ``perf-waterfall.txt``
    * - post-FEC BER below 1e-6 at pre-FEC BER 1.0e-2
-     - no wrong bit in 820 frames in either chain (measured pre-FEC BER 1.001e-2), met
+     - no wrong bit in 820 frames in either chain (measured pre-FEC BER 1.000e-2), met
      - ``perf-1e2.txt``
    * - no silent failure
      - none in the 11 points of the three sweeps, both chains, about 18,000 frames
      - all three
 
-The crossings are log-linear interpolations between points 0.03 dB apart. In the failure region the BER does not fall monotonically, because most wrong bits there come from frames descrambled with a wrong multiframe counter: once codeword 0 fails, the counter is the previous one plus one, so a miscorrected counter carries on to the next frames. Those frames are all flagged. Near the waterfall many good frames are flagged as well (53 of 820 at 3.74 dB, none with a wrong bit). In a sample of 120 frames at that point every such flag came from the consistency check, which also sees residual errors that the outer code does not cover, in the staircase parity columns.
+The crossings are log-linear interpolations between points 0.03 dB apart. In the failure region the BER does not fall monotonically, because most wrong bits there come from frames descrambled with a wrong multiframe counter: once codeword 0 fails, the counter is the previous one plus one, so a miscorrected counter carries on to the next frames. Those frames are all flagged. Near the waterfall many good frames are flagged as well (14 of 820 at 3.74 dB, none with a wrong bit). In a sample of 120 frames near that point, taken under the earlier burst rule, every such flag came from the consistency check, which also sees residual errors that the outer code does not cover, in the staircase parity columns.
 
 .. list-table:: Bursts and erasures, one wrong-sign burst of 32 to 631 LLRs and one erasure run of 100 to 999 LLRs in every frame (``perf-impaired.txt``)
    :header-rows: 1
@@ -234,30 +236,30 @@ The crossings are log-linear interpolations between points 0.03 dB apart. In the
      - Silent
    * - 5e-3
      - fixed
-     - 3.7e-6
-     - 66
-     - 33
+     - 2.3e-6
+     - 50
+     - 27
      - 0
    * - 5e-3
      - float
-     - 3.2e-6
-     - 52
-     - 27
+     - 1.9e-6
+     - 40
+     - 23
      - 0
    * - 1e-2
      - fixed
-     - 3.1e-5
-     - 444
-     - 172
+     - 3.4e-5
+     - 466
+     - 158
      - 0
    * - 1e-2
      - float
-     - 2.6e-5
-     - 435
-     - 187
+     - 2.8e-5
+     - 438
+     - 164
      - 0
 
-No delta queue went past four entries and no stale decode fell outside a second half in any of these runs. An information bit's posterior cannot exceed 40 in magnitude, because the parity bit of every check lies in that check only and no message can exceed 12. Thresholds above 40 therefore disable the veto. A run of 400 frames a point at 3.62 to 3.68 dB gave the same BER for thresholds of 64 and 40, 3 to 10% fewer wrong bits at 24 and 14 to 26% fewer at 16, with one to three vetoes per frame.
+No delta queue went past four entries and no stale decode fell outside a second half in any of these runs. An information bit's posterior cannot exceed 40 in magnitude, because the parity bit of every check lies in that check only and no message can exceed 12. Thresholds above 40 therefore disable the veto. Under the earlier count rule, which marked 38% of codewords at 1e-2, a run of 400 frames a point at 3.62 to 3.68 dB gave the same BER for thresholds of 64 and 40, 3 to 10% fewer wrong bits at 24 and 14 to 26% fewer at 16, with one to three vetoes per frame. With the run rule the veto acts on almost every bit, and the waterfall above has about three vetoes per frame at 3.68 dB.
 
 ``bfec_perf`` takes the points as pre-FEC BERs, or as Es/N0 in dB with ``-e``. Other options set the frame count (``-n``), processes (``-j``), seed (``-s``), quantizer scale (``-q``), ``rel_thresh`` (``-r``), the idealized window (``-I``), the impairments (``-i``), fixed-point only (``-F``), and the limits that make it exit non-zero (``-c`` silent failures, ``-t`` post-FEC BER).
 

@@ -284,7 +284,7 @@ We ran the 33 cases with ``make -k -j3`` and the target of each case, on a share
    * - ``noise-free``
      - pass
      - 41
-     - 10 frames out, latency 1,638 cycles
+     - 10 frames out, latency 1,639 cycles
    * - ``awgn-1e3``, ``awgn-5e3``, ``awgn-1e2``
      - pass
      - 39 to 48
@@ -296,7 +296,7 @@ We ran the 33 cases with ``make -k -j3`` and the target of each case, on a share
    * - ``full-rate``
      - pass
      - 94
-     - 38 frames, latency 1,638 cycles for every frame
+     - 38 frames, latency 1,639 cycles for every frame
    * - ``bp-full``
      - pass
      - 65
@@ -362,7 +362,7 @@ We ran the 33 cases with ``make -k -j3`` and the target of each case, on a share
      - 36
      - a word of the abandoned frame leaves on the line after ``TX_EN`` is set again (below)
 
-With ``make -k -j3 test-top-full-rate test-top-bp-full test-top-bp-937 TOP_LONG_FRAMES=110``, ``full-rate`` released 108 frames, all correct, each with a latency of 1,638 cycles, ``bp-937`` released 108 frames with no loss, and ``bp-full`` released 101 frames and dropped 7 whole frames, the first at frame 16. Each took about 150 s.
+With ``make -k -j3 test-top-full-rate test-top-bp-full test-top-bp-937 TOP_LONG_FRAMES=110``, ``full-rate`` released 108 frames, all correct, each with a latency of 1,638 cycles (one cycle less than now, before the handoff gained its release stage), ``bp-937`` released 108 frames with no loss, and ``bp-full`` released 101 frames and dropped 7 whole frames, the first at frame 16. Each took about 150 s.
 
 Failures
 ~~~~~~~~

@@ -90,16 +90,18 @@ On arrival we keep only what the rest of the pipeline needs: the hard bit (sign 
 
 At release the burst flag of each held codeword combines its mark from the queue entry, the joins across the word boundary, and the count flags of itself and its line neighbours (below). A reliability bit is the magnitude test with the burst flag of its codeword cleared.
 
-The released row pair then goes three ways in the same cycle:
+The released word is registered in the release stage together with its four burst flags, and the reliability bits are masked behind that register. Its row pair then goes three ways in the next cycle:
 
 - into the row-syndrome network,
 - into the active column accumulator,
 - through the skew rotation into the tile path.
 
+The release stage keeps every input port away from the syndrome and tile logic. Without it ``i_valid`` reached the update enables of the 33,792 accumulator flops after the 40% input delay, and the unsatisfied count of the arriving word reached the reliability bits of the skew register.
+
 Timing
 ^^^^^^
 
-Let ``N`` be the cycle in which a release is seen on the inputs, ``E`` the cycle of ``i_eos`` and ``A`` the cycle in which a word arrives. At full rate a word is released one cycle after it arrives.
+Let ``N`` be the cycle in which a release is seen on the inputs, ``E`` the cycle of ``i_eos`` and ``A`` the cycle in which a word arrives. At full rate a word is released one cycle after it arrives. Every output is a register.
 
 .. list-table::
    :header-rows: 1
@@ -109,25 +111,25 @@ Let ``N`` be the cycle in which a release is seen on the inputs, ``E`` the cycle
      - Cycle
    * - ``o_blk_start``, ``o_blk_info``
      - row pair 0
-     - ``N+1``
+     - ``N+2``
    * - ``o_tile_valid``, data plane of tile row ``R``
      - row pair ``8R+7``
-     - ``N+1``
+     - ``N+2``
    * - ``o_tile_valid``, reliability plane of tile row ``R``
      - row pair ``8R+7``
-     - ``N+2``
+     - ``N+3``
    * - ``o_rsyn_valid``, ``o_rsyn``
      - every row pair
-     - ``N+2``
+     - ``N+3``
    * - ``o_blk_done``
      - row pair 255
-     - ``N+2``
+     - ``N+3``
    * - ``o_csyn_valid``, groups 0 to 15
      - row pair 255
-     - ``N+2`` to ``N+17``
+     - ``N+3`` to ``N+18``
    * - ``o_eos``
      - ``i_eos``
-     - ``E+18``
+     - ``E+19``
    * - ``o_ev_inner_corr``
      - every word
      - ``A+3``
@@ -137,7 +139,7 @@ The window can rely on the following order.
 - ``o_blk_start`` comes at least one cycle before the block's first row syndromes and at least seven cycles before its first tile write.
 - ``o_blk_done`` is asserted in the same cycle as the block's last row-syndrome pair and its last reliability-plane write. At full rate the next block's ``o_blk_start`` falls in that same cycle. A done always belongs to the older block, so a window that applies the start after the done sees the right order.
 - The column transfer begins in the cycle of ``o_blk_done`` and runs for 16 consecutive cycles. At full rate it overlaps the next block's start, its first 15 row-syndrome pairs and both planes of its tile row 0. The next block uses the other accumulator.
-- ``o_eos`` comes one cycle after the last column group. A new stream whose first word arrived within 18 cycles of ``i_eos`` would have its ``o_blk_start`` before that ``o_eos``. The framer cannot relock that quickly, and the handoff handles it anyway.
+- ``o_eos`` comes one cycle after the last column group. A new stream whose first word arrived within 19 cycles of ``i_eos`` would have its ``o_blk_start`` before that ``o_eos``. The framer cannot relock that quickly, and the handoff handles it anyway.
 
 Burst rule
 ^^^^^^^^^^
@@ -184,11 +186,11 @@ After row pair 255 the accumulator is sent 32 codes a cycle. It shifts down by 3
 Tile staging
 ^^^^^^^^^^^^
 
-Tile ``(R, C)`` lives in bank ``(R + C) mod 32``, and bit ``16y + x`` of a tile is ``B[16R + y][16C + x]``. Rotating a row up by ``16R`` bits puts the 16 bits of tile column ``C`` in the segment of its bank. We rotate each released row (2,048 bits a cycle over both planes, five levels of 2:1 multiplexers) rather than each tile row on its way out (8,192 bits), and register the result in the skew register.
+Tile ``(R, C)`` lives in bank ``(R + C) mod 32``, and bit ``16y + x`` of a tile is ``B[16R + y][16C + x]``. Rotating a row up by ``16R`` bits puts the 16 bits of tile column ``C`` in the segment of its bank. We rotate each released row from the release stage (2,048 bits a cycle over both planes, five levels of 2:1 multiplexers) rather than each tile row on its way out (8,192 bits).
 
-The staging buffer holds 14 rows of the data plane and all 16 rows of the reliability plane. When the skew register holds row pair 7 of a tile row, the data plane is presented at once, with rows 14 and 15 taken straight from the skew register. The reliability plane follows in the next cycle from staging, after rows 14 and 15 have been written. At full rate the next tile row's first pair is then still in the skew register, so rows 0 and 1 of staging are overwritten only after the reliability plane has left. No row is lost at 100% input valid.
+The staging buffer holds 14 rows of the data plane and all 16 rows of the reliability plane. When the release stage holds row pair 7 of a tile row, the output register is loaded with the data plane, rows 14 and 15 taken straight from the rotation. In the next cycle it is loaded with the reliability plane from staging, after rows 14 and 15 have been written. At full rate the next tile row's first pair is written into rows 0 and 1 of staging at that same edge, so the reliability plane leaves with the old rows. No row is lost at 100% input valid.
 
-``o_tile`` is a 2:1 choice between staging and the skew register. A separate output register would cost another 8,192 flops.
+``o_tile`` is a register of 8,192 bits. With the 2:1 plane choice placed behind the staging flops, its select drove 8,192 loads after the clock edge and the output path met the 40% output delay by 1 ps. The register costs 8,192 flops and one cycle, which every other output also takes through the release stage.
 
 Correction count and stream-start flag
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -218,7 +220,7 @@ Because a stream always closes with ``i_eos``, the right neighbour of a held wor
 Resources and timing
 ~~~~~~~~~~~~~~~~~~~~
 
-Synthesis of the handoff alone at the slow corner (RVT cells) gives 55,456 flops and 322,104 cells, with the 2,083 ps clock met by about 96 ps on the layout estimate. The worst path runs from the held word's ``sof`` bit through the row-position multiplexer into the stepped row columns, which also fan out to the 512 columns of the accumulators.
+Synthesis of the handoff alone at the slow corner (RVT cells, ``make synth-bfec_handoff``) gives 64,096 flops and 376,624 cells, with the 2,083 ps clock met by 103 ps on the layout estimate and by 344 ps with an ideal clock. The worst path runs from ``i_valid``, after the 40% input delay, through its tree of about 2,100 loads (mostly the held word's load enables) to the burst queue's read pointer. A held word in two alternating slots, written every cycle, would take ``i_valid`` off those enables at a cost of 2,048 flops. The tile writes leave a register, and the path from it to ``o_tile`` has over a nanosecond to spare.
 
 .. list-table::
    :header-rows: 1
@@ -229,25 +231,27 @@ Synthesis of the handoff alone at the slow corner (RVT cells) gives 55,456 flops
      - 33,792
    * - tile staging (14 + 16 rows)
      - 15,360
-   * - skew register
-     - 2,048
+   * - tile output register
+     - 8,198
    * - held word
-     - 2,064
-   * - row-syndrome partials and outputs
-     - 623
+     - 2,070
+   * - release stage
+     - 2,063
    * - column transfer output
      - 1,061
+   * - row-syndrome partials and outputs
+     - 623
+   * - burst stages and queue
+     - 421
    * - correction popcount
      - 397
-   * - burst stages and queue
-     - about 220
    * - row-position registers, control, configuration
      - about 130
 
 Verification
 ~~~~~~~~~~~~
 
-The bench ``dv/units/handoff/tb_handoff.sv`` drives random words (posteriors weighted towards the threshold, unsatisfied counts weighted towards ``n_burst``, channel signs that differ from the hard bit one time in ten, random data while ``i_valid`` is low) and computes every expected value from the interface specification on its own. Row and column syndromes come from the reference model's ``bfec_sc_syndrome`` over the corresponding code positions. The monitor checks every output in the exact cycle of the timing table, every tile bit of both planes, the block order rules above, and that nothing arrives that was not expected.
+The bench ``dv/units/handoff/tb_handoff.sv`` drives the decoder's input word and, a set latency later, the decoded word, as a stand-in for the inner decoder that drops the words in flight at a reset. Words are random: posteriors weighted towards the threshold, unsatisfied counts weighted towards 20, channel signs that differ from the hard bit one time in ten, and saturation patterns that are scattered, absent, runs near ``n_burst`` inside a codeword or at one of its ends, or long runs, with random data while the valids are low. The bench computes every expected value from the interface specification on its own, the burst rule included. Row and column syndromes come from the reference model's ``bfec_sc_syndrome`` over the corresponding code positions. The monitor checks every output in the exact cycle of the timing table, every tile bit of both planes, the block order rules above, and that nothing arrives that was not expected.
 
 .. list-table::
    :header-rows: 1
@@ -256,23 +260,23 @@ The bench ``dv/units/handoff/tb_handoff.sv`` drives random words (posteriors wei
      - Stimulus
      - Checks
    * - ``test-handoff-full``
-     - 100% input valid, a stream of 3 frames then one of 2 with other thresholds
-     - 172,380
+     - 100% input valid, decoder latency 19, a stream of 3 frames then one of 2 with other thresholds
+     - 172,439
    * - ``test-handoff-gaps``
-     - 30% and 10% idle cycles with runs of 20, random thresholds and burst levels
-     - 138,686
+     - 30% and 10% idle cycles with runs of 20, decoder latency 2 (the least the queue allows), random thresholds and burst lengths
+     - 138,967
    * - ``test-handoff-burst``
-     - isolated bursts on the first and last codeword of a word, of a frame and of a stream, a stream ending on a burst followed by one starting clean, and the extremes ``rel_thresh`` 0, 1, 127 and ``n_burst`` 0, 33
-     - 276,045
+     - decoder latency 33 (the most the queue allows), saturated runs that meet at word, frame and stream edges with sums of ``n_burst`` - 1, ``n_burst`` and ``n_burst`` + 1, a long end run against a single start bit, counts of 20 and 32 at word edges, short runs at both stream edges, a stream that ends without a run followed by one that starts with a short run, ``n_burst`` 1, 10, 12 and 15, and the extremes ``rel_thresh`` 0, 1, 127 and ``n_burst`` 0, 16, 33
+     - 379,955
    * - ``test-handoff-start``
      - start fields with 0 to 4 mismatches, a zero field with a 16-bit inverted run and with a shorter run
-     - 275,778
+     - 275,836
    * - ``test-handoff-reset``
-     - random start state, a reset in mid-frame with words still arriving, and a new stream in the first cycle after reset
-     - 116,171
+     - random start state, a reset in mid-frame with words in flight in the decoder, and a new stream whose input word comes in the first cycle after reset
+     - 113,047
 
-The bench also drives the decoder's input word, with saturated runs placed across every codeword and word boundary and of lengths around ``n_burst``, and computes the marks from the rule above. The model's ``test-model-burst`` decodes every burst of 10 to 600 saturated wrong-sign LLRs at every start position within a codeword, on a clean channel and on AWGN at pre-FEC BER 1e-2, checks that every codeword it touches is marked, and reports the share of codewords marked by AWGN alone at 5e-3 and 1e-2.
+The model's ``test-model-burst`` checks the rule itself: every burst of 10 to 600 saturated wrong-sign LLRs at every start position within a codeword, on a clean channel and on AWGN at pre-FEC BER 1e-2, marks every codeword it touches, and the share of codewords marked by AWGN alone is 0.10% at 5e-3 and 0.15% at 1e-2.
 
-All five pass in the simulator, each in about two seconds, and the bench also builds and passes under Verilator. Faults planted by hand in the burst rule, the threshold test, the start-field position, both syndrome constants, the skew direction, the staging rows, the done timing, the accumulator overwrite and the end-of-stream delay were each caught by at least one case.
+All five pass in the simulator, each in under half a minute on a loaded machine. Faults planted by hand in the burst rule (the join across the word boundary, the stream-start and stream-end edges, the start-run test of a join, the end-run position, the count level) were each caught by ``test-handoff-burst``, and faults in the new tile output register by ``test-handoff-full``. Before the release stage was added, faults in the threshold test, the start-field position, both syndrome constants, the skew direction, the staging rows, the done timing, the accumulator overwrite and the end-of-stream delay were each caught by at least one case. The bench has not been rebuilt under Verilator since the burst inputs were added.
 
 Not covered here: the handoff in the top-level path, line and branch coverage, a gate-level run and a placed and routed timing check.

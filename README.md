@@ -47,10 +47,10 @@ Each figure names the make target that measured it. The accuracy figures come fr
 
 | Requirement | Target | Measured | Make target |
 |---|---|---|---|
-| Latency, a frame's last input to its last output, full rate | at most 1,800 cycles | 1,638 cycles, every frame | `make test-top-full-rate` |
-| Fixed-point loss against the floating-point model at post-FEC BER 1e-5 | at most 0.1 dB | 0.038 dB | `make perf` |
-| Post-FEC BER at pre-FEC BER 1.0e-2, over 2 x 10^8 payload bits | below 1e-6 | no bit in error | `make perf` |
-| Unflagged frames that differ from the payload, over the BER sweeps | zero | zero in about 18,000 frames | `make perf` |
+| Latency, a frame's last input to its last output, full rate | at most 1,800 cycles | 1,639 cycles, every frame | `make test-top-full-rate` |
+| Fixed-point loss against the floating-point model at post-FEC BER 1e-5 | at most 0.1 dB | 0.034 dB | `make perf MODEL_JOBS=2` |
+| Post-FEC BER at pre-FEC BER 1.0e-2, over 2 x 10^8 payload bits | below 1e-6 | no bit in error | `make perf MODEL_JOBS=2` |
+| Unflagged frames that differ from the payload, over the BER sweeps | zero | zero in about 18,000 frames | `make perf MODEL_JOBS=2` |
 | Framer lock time from any lane and phase | within three frames | 1.01 to 1.89 frames, 12 starts | `make test-framer-lock` |
 | Lock held at pre-FEC BER 5e-2 | 1,000 frames | 1,003 frames, no miss, at a measured 5.03e-2 | `make test-framer-hold` |
 | Staircase pass length | at most 250 cycles | 231 cycles, 250 with six replay stripes | `make test-window-storm` |
@@ -66,11 +66,11 @@ Synthesis, layout and equivalence results are in `doc/implementation.rst`. Every
 
 - The requirement that frames are neither lost nor stalled at 100% input valid with tready low one cycle in eight cannot be met with these ports: a frame is 239 beats and the port carries 224 beats per 256 cycles. Frames are dropped whole and counted, from frame 16 on (`make test-top-bp-full`).
 - `test-top-circulant-burst` fails: inverting exactly the 32 scattered bits of one information circulant gives another inner codeword, so its bits are marked reliable and the veto blocks their correction. The frame is flagged, never passed wrong. No contiguous burst produces this pattern.
-- With the default `n_burst` of 8, the burst rule also fires on AWGN: at pre-FEC BER 1e-2 it marks 38% of codewords unreliable, which removes the veto's protection from their bits. The accuracy targets above are met with it.
+- The burst rule marks codewords by runs of saturated LLRs, so it relies on the input scale that the interface sets (a noise-free bit at +-12). At that scale it marks 0.15% of codewords at pre-FEC BER 1e-2 and 0.10% at 5e-3 under AWGN, and every codeword touched by a saturated burst of 10 or more LLRs. At 14 and 16 steps per unit amplitude the share at 1e-2 grows to 7.7% and 46% (`make test-model-burst`). A wrong-sign burst that is not saturated is marked only where a codeword fails 20 or more checks.
 - The framer's slip test reads the parity of three codewords. At pre-FEC BER 5e-2 a burst over the alignment word is taken for a slip about 4% of the time, by estimate, and about 6% of real slips are missed at the first word.
 - Payload that imitates the alignment word at several positions in every frame delayed lock to 4.8 frames in `make test-framer-fake`. Scrambled client data makes this rare.
 - The pre-FEC BER register counts corrections where they happen, about six frames ahead of the output frames that close its window.
 - `make synth` of the whole block has not been run: the units add up to about 5.8 million cells, and the window alone needed 14.5 GiB of the machine's 24 GB. The units are synthesized one at a time instead.
-- `bfec_tx`, `bfec_handoff`, `bfec_framer`, `bfec_ldpc_dec` and `bfec_sc_window` (0.3 to 2.8 million cells each) have not been laid out, and the design cannot be built at a reduced size. Their placement estimates leave 1 to 71 ps of slack, and with an ideal clock the window's commit-to-queue path misses by 645 ps and the inner decoder's minimum tree by 278 ps, so those paths are the timing risk.
+- `bfec_tx`, `bfec_handoff`, `bfec_framer`, `bfec_ldpc_dec` and `bfec_sc_window` (0.3 to 2.8 million cells each) have not been laid out, and the design cannot be built at a reduced size. Their placement estimates leave 1 to 273 ps of slack, and with an ideal clock the window's commit-to-queue path misses by 645 ps and the inner decoder's minimum tree by 278 ps, so those paths are the timing risk.
 - Coverage (`make coverage`, not part of CI, and failing while the window bench fails under Verilator) measures 99.8% of lines and 99.6% of branches over eight units, by Verilator's coarse block and arm points. The window is not measured, because its bench stops on its first error under Verilator while it passes in the simulator, and the top-level testbench with its cover points is not run under Verilator. One arm of the output stage (a receive disable meeting a stalled packet) has no case. Details in `doc/coverage.rst`.
 - The synthesized netlist has not run a top-level test, because no full netlist exists. The gate-level reset check from unknown state has run on `bfec_regs` only (`make gls-reset-bfec_regs`).
