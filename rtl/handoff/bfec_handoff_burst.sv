@@ -98,16 +98,17 @@ module bfec_handoff_burst
     return count;
   endfunction
 
-  logic                      run_on;  // n_burst 1 to 15
-  logic                      mark_all;  // n_burst 0
-  logic   [       RUN_W-1:0] run_len;
-  logic   [       RUN_W-1:0] head_len                                              [CW_PER_CYCLE];
-  logic   [       RUN_W-1:0] tail_len                                              [CW_PER_CYCLE];
-  logic   [       RUN_W-1:0] prev_tail_r;  // end run of the last word's codeword 3
-  logic   [CW_PER_CYCLE-1:0] run_hit;
-  logic   [CW_PER_CYCLE-2:0] join_inner;  // codewords w and w+1
-  logic                      join_prev;
-  entry_t                    entry_in;
+  logic run_on;  // n_burst 1 to 15
+  logic mark_all;  // n_burst 0
+  logic [RUN_W-1:0] run_len;
+  logic [RUN_W-1:0] head_len[CW_PER_CYCLE];
+  logic [RUN_W-1:0] tail_len[CW_PER_CYCLE];
+  logic [RUN_W-1:0] prev_tail_r;  // end run of the last word's codeword 3
+  logic [CW_PER_CYCLE-1:0] run_hit;
+  logic [RUN_MAX:0] any_from_zero[CW_PER_CYCLE];  // bit 0 set, so every n_burst indexes it
+  logic [CW_PER_CYCLE-2:0] join_inner;  // codewords w and w+1
+  logic join_prev;
+  entry_t entry_in;
 
   function automatic logic joins(input logic [RUN_W-1:0] tail, input logic [RUN_W-1:0] head,
                                  input logic [RUN_W-1:0] length);
@@ -122,7 +123,8 @@ module bfec_handoff_burst
     for (int w = 0; w < CW_PER_CYCLE; w++) begin
       head_len[w] = therm_count(s1_head_r[w]);
       tail_len[w] = therm_count(s1_tail_r[w]);
-      run_hit[w]  = run_on && s1_any_r[w][run_len];
+      any_from_zero[w] = {s1_any_r[w], 1'b1};
+      run_hit[w] = run_on && any_from_zero[w][run_len];
     end
     for (int w = 0; w < CW_PER_CYCLE - 1; w++) begin
       join_inner[w] = run_on && joins(tail_len[w], head_len[w+1], run_len);
