@@ -14,7 +14,7 @@ Files
    * - File
      - Contents
    * - ``bfec_handoff.sv``
-     - held word, burst flags at release, block markers, end of stream, configuration copy
+     - held word, burst flags at release, release stage, block markers, end of stream, configuration copy
    * - ``bfec_handoff_burst.sv``
      - saturated runs of the decoder's input word, joins and the burst queue
    * - ``bfec_handoff_rsyn.sv``
@@ -22,7 +22,7 @@ Files
    * - ``bfec_handoff_csyn.sv``
      - the two column accumulators and their transfer
    * - ``bfec_handoff_tile.sv``
-     - skew rotation, tile-row staging and the tile write stream
+     - skew rotation, tile-row staging and the tile output register
    * - ``bfec_handoff_corr.sv``
      - inner correction count, a three-stage popcount
 
