@@ -277,6 +277,6 @@ The bench ``dv/units/handoff/tb_handoff.sv`` drives the decoder's input word and
 
 The model's ``test-model-burst`` checks the rule itself: every burst of 10 to 600 saturated wrong-sign LLRs at every start position within a codeword, on a clean channel and on AWGN at pre-FEC BER 1e-2, marks every codeword it touches, and the share of codewords marked by AWGN alone is 0.10% at 5e-3 and 0.15% at 1e-2.
 
-All five pass in the simulator, each in under half a minute on a loaded machine. Faults planted by hand in the burst rule (the join across the word boundary, the stream-start and stream-end edges, the start-run test of a join, the end-run position, the count level) were each caught by ``test-handoff-burst``, and faults in the new tile output register by ``test-handoff-full``. Before the release stage was added, faults in the threshold test, the start-field position, both syndrome constants, the skew direction, the staging rows, the done timing, the accumulator overwrite and the end-of-stream delay were each caught by at least one case. The bench has not been rebuilt under Verilator since the burst inputs were added.
+All five pass in the simulator, each in under half a minute on a loaded machine. Faults planted by hand in the burst rule (the join across the word boundary, the stream-start and stream-end edges, the start-run test of a join, the end-run position, the count level) were each caught by ``test-handoff-burst``, and faults in the new tile output register by ``test-handoff-full``. Before the release stage was added, faults in the threshold test, the start-field position, both syndrome constants, the skew direction, the staging rows, the done timing, the accumulator overwrite and the end-of-stream delay were each caught by at least one case. The bench also builds and passes under Verilator, where ``make coverage-handoff`` finds every line and branch of the six handoff files hit, by Verilator's coarse points.
 
-Not covered here: the handoff in the top-level path, line and branch coverage, a gate-level run and a placed and routed timing check.
+Not covered here: a gate-level run and a placed and routed timing check. The top-level cases with bursts (``burst-rows``, ``circulant-bursts``, ``first-codeword-burst``, ``row-burst``, ``start-field-burst``) and ``full-rate``, ``awgn-1e2``, ``noise-free``, ``slip``, ``los-relock``, ``outer-burst`` and ``apb-access`` were run with this handoff, and ``circulant-burst`` fails as listed in the known failures.
