@@ -25,8 +25,8 @@ package bfec_tb_tests_pkg;
   // must be dropped, it would start a hunt ahead of the real stream and delay its lock.
   function automatic llr_word_t decoy_word();
     llr_word_t word;
-    foreach (word[lane]) word[lane] = llr_t'(LLR_POS);
-    for (int unsigned i = 0; i < AW_W; i++) if (ALIGN_WORD[i]) word[i] = llr_t'(LLR_NEG);
+    foreach (word[lane]) word[lane] = llr_t'(LLR_CLEAN);
+    for (int unsigned i = 0; i < AW_W; i++) if (ALIGN_WORD[i]) word[i] = llr_t'(-LLR_CLEAN);
     return word;
   endfunction
 
