@@ -1,7 +1,7 @@
 Framer
 ------
 
-``bfec_framer`` finds the alignment word in the 1,152-lane LLR stream, runs the hunt, presync and lock state machine, and hands the inner decoder frame-aligned words with the polarity restored. It works on pairs of valid words. When a valid word arrives, the previous valid word and the new one form a pair, and every test and every output word of the framer belongs to one pair. Nothing in the framer waits for the units behind it. A pair formed by the word presented with ``i_valid`` in cycle ``t`` leaves in cycle ``t + 7``, whether or not its word is released.
+``bfec_framer`` finds the alignment word in the 1,152-lane LLR stream, runs the hunt, presync and lock state machine, and hands the inner decoder frame-aligned words with the polarity restored. It works on pairs of valid words. When a valid word arrives, the previous valid word and the new one form a pair, and every test and every output word of the framer belongs to one pair. Nothing in the framer waits for the units behind it. A pair formed by the word presented with ``i_valid`` in cycle ``t`` leaves in cycle ``t + 8``, whether or not its word is released.
 
 The rules it implements are those of the interface specification, sections "Frame format", "Inner code and line order" and "Framer". This note covers how it is built, the choices the specification leaves open, and how it was verified.
 
@@ -18,7 +18,7 @@ Files
    * - ``bfec_framer_corr.sv``
      - mismatch count and both threshold tests at the 1,152 offsets, two stages
    * - ``bfec_framer_pick.sv``
-     - lowest-offset hit for the hunt and the test results at the recorded offset, two stages
+     - lowest-offset hit for the hunt, its qualification on the zero bits of the header, and the test results at the recorded offset, three stages
    * - ``bfec_framer_slip.sv``
      - alignment of the hard decisions and the parity checks of codewords 1 to 3, four stages
    * - ``bfec_framer_shift.sv``
@@ -66,7 +66,7 @@ Ports
 Pipeline
 ~~~~~~~~
 
-Register stage 1 holds the newest valid word and the hard decisions of the word before it, which is the pair. The correlation, pick and slip paths run in parallel to stage 5, where the state machine takes its step. The LLRs wait in a delay line and are aligned after the step, so a frame that locks at its very first hit (``n_lock`` of 1) is aligned with the offset found in its own word.
+Register stage 1 holds the newest valid word and the hard decisions of the word before it, which is the pair. The correlation, pick and slip paths run in parallel to stage 6, where the state machine takes its step. The LLRs wait in a delay line and are aligned after the step, so a frame that locks at its very first hit (``n_lock`` of 1) is aligned with the offset found in its own word.
 
 .. list-table::
    :header-rows: 1
@@ -92,14 +92,18 @@ Register stage 1 holds the newest valid word and the hard decisions of the word 
      - check parities counted per codeword, in each polarity
      - delay
    * - 5
-     - hunt result, hits at the recorded offset
+     - hunt candidate, hits at the recorded offset, the zero bits of the candidate's group
      - more than 48 of 96 checks failing, in each polarity
-     - the pair, for the coarse step of the alignment
+     - delay
    * - 6
+     - qualified hunt candidate, hits at the recorded offset
+     - the same result, one stage later
+     - the pair, for the coarse step of the alignment
+   * - 7
      - state machine and pair result
      - 
      - coarse step by the offset of the step
-   * - 7
+   * - 8
      - outputs
      - 
      - fine step, polarity restore
@@ -111,12 +115,49 @@ Correlation
 
 The window of offset ``o`` is the hard decisions of lanes ``o..o+127`` of the pair, 1,279 bits in all. The alignment word is a constant, so the XOR with it is only a choice of inverted inputs. Stage 2 counts the mismatches of each offset in four segments of 32 bits, one compressor tree each, which makes 4,608 trees of 32 inputs. Stage 3 adds the four 6-bit counts and makes both tests on the same sum, ``sum <= T`` and ``sum >= 128 - T``. Both thresholds are registered once from ``fr_thresh``, so the stage holds an adder of four small operands and two 8-bit comparisons. The same count serves the hunt and the check at the recorded offset.
 
-The pick works on groups of 32 offsets. In stage 4 each group gives the index of its first hit (a halving search), whether that hit is normal, and the two test results at the low five bits of the recorded offset. Stage 5 finds the first group with a hit and selects the group of the recorded offset. At ``T >= 64`` an offset can hit both ways, and the normal hit is taken.
+The pick works on groups of 32 offsets. In stage 4 each group gives the index of its first hit (a halving search), whether that hit is normal, and the two test results at the low five bits of the recorded offset. Stage 5 finds the first group with a hit and selects the group of the recorded offset. At ``T >= 64`` an offset can hit both ways, and the normal hit is taken. The lowest-offset hit of a pair is the hunt candidate, which is qualified in stage 6 before the state machine sees it.
+
+Hunt qualification
+~~~~~~~~~~~~~~~~~~
+
+A hunt hit is taken only when the 88 zero bits of the header (row 0 columns 168 to 255, at line positions 200 to 287 of the frame) follow it. For a candidate at offset ``o`` they are lanes ``o+200`` to ``o+287`` of the same pair, so the test needs no further word and costs no frame. The candidate is taken when at most 22 of the 88 bits read as 1 in its polarity, that is LLR below zero for a normal hit and above zero for an inverted one. A zero LLR reads as 0 in either polarity, as in the slip test. When the candidate fails, the pair gives no hit, and the hunt goes on with the next pair exactly as after a pair without a hit.
+
+Without the qualification, a pattern in the payload is taken, missed in PRESYNC one frame later, and the true word of the frame in between is passed over. A qualified hunt takes the first true alignment word it sees in full, so with ``n_lock`` of 2 the lock comes at most one frame and a word after that word, as on a payload without patterns.
+
+In hardware the qualification rides on the pick. The hard decisions of the pair for both polarities come from the LLR delay line, which holds the pair at stage 4, and cover lanes 200 to 1438. Stage 5 registers, with the group that the pick chooses, the window of 119 lanes (2 x 119 bits) that every offset of that group needs. Stage 6 takes the fine step by the low five bits of the hunt offset, keeps the bits of the candidate's polarity, counts the ones and compares the count with 22. This adds about 260 flops to the pick. The state machine moves from stage 5 to stage 6, so the LLR delay line grows by one word (5,760 flops), the results at the recorded offset and of the slip test wait one more stage, and the latency grows by one cycle. The state machine itself is unchanged: its hunt input is the qualified hit. Every pair's lowest hit is qualified whatever the state, so the hunt that resumes after a loss sees qualified results from its first pair on.
+
+We looked at the parity test of the slip path for this and did not take it. Its limit cannot serve both ends of the error range, and a pattern that starts a codeword is followed by three true codewords and passes at any limit (the top-level align-like tests plant exactly that). The zero bits separate the two cases at every error rate we specify. With the checks and the bits taken as independent:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Hard-decision error rate
+     - Zero bits read as 1, true word (mean of 88)
+     - True word refused (above 22)
+     - Failing checks of codewords 1 to 3, true word (mean of 96)
+     - True word refused by a parity limit of 32
+   * - 1e-2
+     - 0.9
+     - 5e-26
+     - 14.0
+     - 1e-6
+   * - 2e-2
+     - 1.8
+     - 2e-19
+     - 24.0
+     - 2.6%
+   * - 5e-2
+     - 4.4
+     - 4e-11
+     - 40.0
+     - 94%
+
+Over scrambled payload a wrong offset reads 44 of the 88 bits as 1 on average and passes with probability 1.4e-6, while a parity limit of 32 passes 0.07% and the slip test's 48 passes 54%.
 
 Lock state machine
 ~~~~~~~~~~~~~~~~~~
 
-``bfec_framer_lock`` takes one step per valid pair at stage 5. In PRESYNC and LOCK it counts pairs in an 8-bit word counter, and the pair after word 255 is the one that carries the expected alignment word. The hit count (PRESYNC) and the miss count (LOCK) share one 3-bit register.
+``bfec_framer_lock`` takes one step per valid pair at stage 6. In PRESYNC and LOCK it counts pairs in an 8-bit word counter, and the pair after word 255 is the one that carries the expected alignment word. The hit count (PRESYNC) and the miss count (LOCK) share one 3-bit register.
 
 .. list-table::
    :header-rows: 1
@@ -125,7 +166,7 @@ Lock state machine
      - Test on the pair
      - Result
    * - HUNT
-     - any hit at any offset
+     - the lowest-offset hit, qualified
      - offset and polarity recorded at word 0, then LOCK at once if ``n_lock`` is 0 or 1, else PRESYNC with one hit
    * - PRESYNC
      - expected word, hit of the recorded polarity
@@ -225,9 +266,9 @@ Synthesis keeps 79,037 of them. Almost all of the difference is in the segment c
 Verification
 ~~~~~~~~~~~~
 
-The bench in ``dv/units/framer`` has its own frame generator and reference framer in C (``framer_tb.c``, over DPI). The generator builds every frame from random information bits, the header of the specification and inner parity computed from the definition of the check matrix, maps bits to LLRs with random magnitudes (1 to 15 for a 0, 1 to 16 for a 1) and a set hard-decision error rate, and applies impairments by line position: polarity slips, wrong-sign bursts, negated runs, erasures (all-zero LLRs), an exact number of errors in one alignment word, and an exact number of failing checks in codewords 1 to 3. It also places alignment words and their inverses in the payload of every frame where a test asks for them. The reference framer computes the mismatches at every offset by brute force and steps the rules of the specification on every pair.
+The bench in ``dv/units/framer`` has its own frame generator and reference framer in C (``framer_tb.c``, over DPI). The generator builds every frame from random information bits, the header of the specification (zero bits included) and inner parity computed from the definition of the check matrix, maps bits to LLRs with random magnitudes (1 to 15 for a 0, 1 to 16 for a 1) and a set hard-decision error rate, and applies impairments by line position: polarity slips, wrong-sign bursts, negated runs, erasures (all-zero LLRs), an exact number of errors in one alignment word, an exact number of failing checks in codewords 1 to 3, and an exact number of ones among the zero bits of the header. It also places alignment words and their inverses in the payload of every frame where a test asks for them, inside a codeword or at its start. The reference framer computes the mismatches at every offset by brute force, qualifies the lowest-offset hit on the zero bits, and steps the rules of the specification on every pair.
 
-Every cycle the bench compares the design with the reference. In the slot of each pair, seven cycles after its second word, it checks ``o_valid``, the tag, all 1,152 LLRs of a released word, ``o_eos``, the three events, ``o_locked`` and ``o_inverted``. Outside the slots it checks that nothing is asserted and that the two levels hold. At the end of each run the reference itself is checked against the channel it was given. Every released frame must start on the true frame grid with the true polarity, except where the rules allow otherwise (thresholds of 64 and 127, the runs at 48 and 49 failing checks, the random runs), and the counts of locks, losses, slips and misses, the lock and loss positions and the lock and relock times must match what the rules give for the scenario. The lock state machine also carries the properties of the proof below, bound into it in simulation.
+Every cycle the bench compares the design with the reference. In the slot of each pair, eight cycles after its second word, it checks ``o_valid``, the tag, all 1,152 LLRs of a released word, ``o_eos``, the three events, ``o_locked`` and ``o_inverted``. Outside the slots it checks that nothing is asserted and that the two levels hold. At the end of each run the reference itself is checked against the channel it was given. Every released frame must start on the true frame grid with the true polarity, except where the rules allow otherwise (thresholds of 64 and 127, the runs at 48 and 49 failing checks, the random runs), and the counts of locks, losses, slips and misses, the lock and loss positions and the lock and relock times must match what the rules give for the scenario. The lock state machine also carries the properties of the proof below, bound into it in simulation.
 
 .. list-table::
    :header-rows: 1
@@ -254,11 +295,11 @@ Every cycle the bench compares the design with the reference. In the slot of eac
      - four and six frames of all-zero LLRs, and three frames (fewer than ``n_loss``)
      - loss at the fourth missing alignment word, no word released while unlocked, relock; lock held through the short loss
    * - ``test-framer-fake``
-     - one to three alignment words or inverses per frame in the payload, 6 runs
-     - lock on the true word every time, held with no miss
+     - one to three alignment words or inverses per frame in the payload, 6 runs, and 2 runs with the patterns at the start of a codeword
+     - lock on the true word within three frames every time, held with no miss
    * - ``test-framer-limits``
-     - ``fr_thresh`` 0, 24 (errors 24, 25, and 104 normal and slipped), 64 on all-zero LLRs, 127; ``n_lock`` 0, 1, 3, 7; ``n_loss`` 0, 1, 2, 7 with ``n_loss - 1`` misses held, a hit, then ``n_loss`` misses
-     - every boundary at its place: lock at the exact pair, loss at the exact pair
+     - ``fr_thresh`` 0, 24 (errors 24, 25, and 104 normal and slipped), 64 on all-zero LLRs, 127 with the true word at offset 0; ``n_lock`` 0, 1, 3, 7; ``n_loss`` 0, 1, 2, 7 with ``n_loss - 1`` misses held, a hit, then ``n_loss`` misses; 22 and 23 zero bits read as 1, in both polarities; a pattern ahead of the true word in the same pair
+     - every boundary at its place: lock at the exact pair, loss at the exact pair, 22 taken and 23 refused, the hidden word locked one frame later
    * - ``test-framer-random``
      - 16 runs with random threshold (12 to 32), ``n_lock``, ``n_loss``, error rate up to 5e-2, gaps, polarity, payload patterns and 1 to 6 impairments, random initial flop state
      - the design equals the reference on every slot
@@ -278,6 +319,8 @@ PDR proves all of them unbounded, at a frame of four words with a 3-bit offset a
 Limits
 ~~~~~~
 
-- Alignment-like patterns in the payload can delay the lock. The hunt takes a pattern, PRESYNC misses it a frame later, and the hunt resumes after that word, so the true word of the frame in between is passed over. With one to three patterns in every frame the bench measured locks after up to 4.8 frames. Scrambled payload makes such patterns rare (below 1e-7 per frame at ``T = 24``), and a pattern that repeats at one place every frame is taken for the alignment word, which is why the payload is scrambled with a counter-derived seed.
+- Only the lowest-offset hit of a pair is qualified. A pattern at a lower offset in the same pair as the true word, which can only lie in the last lanes of the previous frame, hides the true word for that frame and delays the lock by one frame. For the patterns of the fake-word bench this needs the pattern to start within the last ``o - 288`` lanes of a frame, at offset ``o`` of the true word, about 0.3% per pattern at most.
+- A payload pattern that copies the alignment word and the 88 zero bits at their distance (216 bits) passes the qualification, and one that repeats at one place every frame is taken for the alignment word. Scrambled payload makes both negligible, which is why the payload is scrambled with a counter-derived seed.
+- The zero bits of the header are part of the synchronization pattern. A later use of those columns needs a new qualification.
 - The correlator runs on every pair, although only HUNT needs more than the recorded offset. Holding its input register outside HUNT would save most of its switching power, but the hunt would then need the check at the recorded offset from a separate count and a few pairs of warning before it resumes. This is not done.
 - The slip test has little margin at 5e-2 (see above).
