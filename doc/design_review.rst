@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed against the requirements before any RTL was written, by reviewers who had no part in it and who worked concrete cases through it by reading. A second reading of the plan added the cases R1 to R5. Each row gives the failing case, its severity, the fix or the reason for none, and the test or run that covers it. Every test named here is in ``make test`` unless marked otherwise, and its status is in the README's known-issues list when it fails.
+The plan was reviewed against the requirements before any RTL was written, by reviewers who had no part in it and who worked concrete cases through it by reading. A second reading of the plan added the cases R1 to R5. The qualified hunt of the framer was reviewed the same way and added F1 to F3. Each row gives the failing case, its severity, the fix or the reason for none, and the test or run that covers it. Every test named here is in ``make test`` unless marked otherwise, and its status is in the README's known-issues list when it fails.
 
 .. list-table::
    :header-rows: 1
@@ -102,3 +102,18 @@ The plan was reviewed against the requirements before any RTL was written, by re
      - serious
      - A start is sent as 0101 and accepted with at most three mismatches, which no contiguous inversion of a zero field produces.
      - ``test-handoff-start``, ``test-top-start-field-burst``
+   * - F1
+     - Only the lowest hit of a pair was to be qualified. A payload pattern ahead of the true word in the same input word is refused and hides the true word, so a stream that starts just after an alignment word locks after three frames and one word, and a pattern repeated there in every frame prevents the lock.
+     - serious
+     - The first hit of every group of 32 offsets is qualified, and the hunt takes the lowest group whose hit qualifies. Two hits less than 32 offsets apart cannot both be within 24 of the alignment word.
+     - ``test-framer-fake`` (pattern ahead of the true word in every frame, worst phase), ``test-framer-limits``
+   * - F2
+     - A wrong-sign burst over all of codeword 0 of the frame that the hunt meets inverts the zero bits with the alignment word, so the inverted candidate qualifies, PRESYNC misses it, and lock comes three frames after the burst.
+     - minor
+     - None. Refusing the candidate needs the parity test of codewords 1 to 3 at the hunt offset (a second aligner and four stages) or a PRESYNC rule that restarts on the other polarity. The case is listed in the framer's limits.
+     - ``test-framer-burst`` (lock at the pair the rules give)
+   * - F3
+     - The interface specification did not state the qualification, so a model built from it takes a payload pattern that the design refuses and locks at another frame.
+     - minor
+     - The HUNT rule in the specification gives the zero bits, the limit of 22, the polarity, zero LLRs and the group rule.
+     - ``test-top-align-like``, ``test-top-tx-align-like``, the framer unit tests

@@ -18,7 +18,7 @@ Files
    * - ``bfec_framer_corr.sv``
      - mismatch count and both threshold tests at the 1,152 offsets, two stages
    * - ``bfec_framer_pick.sv``
-     - lowest-offset hit for the hunt, its qualification on the zero bits of the header, and the test results at the recorded offset, three stages
+     - first hit of each group of 32 offsets, its qualification on the zero bits of the header, the lowest qualified hit for the hunt, and the test results at the recorded offset, three stages
    * - ``bfec_framer_slip.sv``
      - alignment of the hard decisions and the parity checks of codewords 1 to 3, four stages
    * - ``bfec_framer_shift.sv``
@@ -92,11 +92,11 @@ Register stage 1 holds the newest valid word and the hard decisions of the word 
      - check parities counted per codeword, in each polarity
      - delay
    * - 5
-     - hunt candidate, hits at the recorded offset, the zero bits of the candidate's group
+     - per group: first hit qualified or not; hits at the recorded offset
      - more than 48 of 96 checks failing, in each polarity
      - delay
    * - 6
-     - qualified hunt candidate, hits at the recorded offset
+     - hunt result (lowest qualified hit), hits at the recorded offset
      - the same result, one stage later
      - the pair, for the coarse step of the alignment
    * - 7
@@ -115,16 +115,18 @@ Correlation
 
 The window of offset ``o`` is the hard decisions of lanes ``o..o+127`` of the pair, 1,279 bits in all. The alignment word is a constant, so the XOR with it is only a choice of inverted inputs. Stage 2 counts the mismatches of each offset in four segments of 32 bits, one compressor tree each, which makes 4,608 trees of 32 inputs. Stage 3 adds the four 6-bit counts and makes both tests on the same sum, ``sum <= T`` and ``sum >= 128 - T``. Both thresholds are registered once from ``fr_thresh``, so the stage holds an adder of four small operands and two 8-bit comparisons. The same count serves the hunt and the check at the recorded offset.
 
-The pick works on groups of 32 offsets. In stage 4 each group gives the index of its first hit (a halving search), whether that hit is normal, and the two test results at the low five bits of the recorded offset. Stage 5 finds the first group with a hit and selects the group of the recorded offset. At ``T >= 64`` an offset can hit both ways, and the normal hit is taken. The lowest-offset hit of a pair is the hunt candidate, which is qualified in stage 6 before the state machine sees it.
+The pick works on groups of 32 offsets. In stage 4 each group gives the index of its first hit (a halving search), whether that hit is normal, and the two test results at the low five bits of the recorded offset. Stage 5 qualifies the first hit of every group and selects the group of the recorded offset. Stage 6 finds the first group whose hit qualified. At ``T >= 64`` an offset can hit both ways, and the normal hit is taken.
 
 Hunt qualification
 ~~~~~~~~~~~~~~~~~~
 
-A hunt hit is taken only when the 88 zero bits of the header (row 0 columns 168 to 255, at line positions 200 to 287 of the frame) follow it. For a candidate at offset ``o`` they are lanes ``o+200`` to ``o+287`` of the same pair, so the test needs no further word and costs no frame. The candidate is taken when at most 22 of the 88 bits read as 1 in its polarity, that is LLR below zero for a normal hit and above zero for an inverted one. A zero LLR reads as 0 in either polarity, as in the slip test. When the candidate fails, the pair gives no hit, and the hunt goes on with the next pair exactly as after a pair without a hit.
+A hunt hit is taken only when the 88 zero bits of the header (row 0 columns 168 to 255, at line positions 200 to 287 of the frame) follow it. For a candidate at offset ``o`` they are lanes ``o+200`` to ``o+287`` of the same pair, so the test needs no further word and costs no frame. A candidate qualifies when at most 22 of the 88 bits read as 1 in its polarity, that is LLR below zero for a normal hit and above zero for an inverted one. A zero LLR reads as 0 in either polarity, as in the slip test.
+
+The candidates are the first hit of each group of 32 offsets (``32g`` to ``32g+31``), and the hunt takes the lowest one that qualifies. When none does, the pair gives no hit, and the hunt goes on with the next pair exactly as after a pair without a hit. One candidate per group loses nothing at ``T = 24``: the alignment word has an aperiodic sidelobe of 10, so two windows less than 32 offsets apart overlap by at least 97 bits and cannot both be within 24 of the word when one of them holds it.
 
 Without the qualification, a pattern in the payload is taken, missed in PRESYNC one frame later, and the true word of the frame in between is passed over. A qualified hunt takes the first true alignment word it sees in full, so with ``n_lock`` of 2 the lock comes at most one frame and a word after that word, as on a payload without patterns.
 
-In hardware the qualification rides on the pick. The hard decisions of the pair for both polarities come from the LLR delay line, which holds the pair at stage 4, and cover lanes 200 to 1438. Stage 5 registers, with the group that the pick chooses, the window of 119 lanes (2 x 119 bits) that every offset of that group needs. Stage 6 takes the fine step by the low five bits of the hunt offset, keeps the bits of the candidate's polarity, counts the ones and compares the count with 22. This adds about 260 flops to the pick. The state machine moves from stage 5 to stage 6, so the LLR delay line grows by one word (5,760 flops), the results at the recorded offset and of the slip test wait one more stage, and the latency grows by one cycle. The state machine itself is unchanged: its hunt input is the qualified hit. Every pair's lowest hit is qualified whatever the state, so the hunt that resumes after a loss sees qualified results from its first pair on.
+In hardware the qualification rides on the pick. The hard decisions of the pair for both polarities come from the LLR delay line, which holds the pair at stage 4, and cover lanes 200 to 1438. Group ``g`` reads its own fixed window of 119 lanes (``32g+200`` to ``32g+318``) in the polarity of its first hit, so no selector is needed. In stage 5 each group masks the window to the 88 lanes from its first hit on, with a decode of the five-bit index, counts the ones and compares the count with 22. The 36 counters of 119 masked bits are the main cost, about 15,000 cells. Stage 6 takes the lowest qualified group through a one-hot AND-OR tree. The state machine moves from stage 5 to stage 6, so the LLR delay line grows by one word (5,760 flops), the results at the recorded offset and of the slip test wait one more stage, and the latency grows by one cycle. The state machine itself is unchanged: its hunt input is the qualified hit. Every pair's lowest hit is qualified whatever the state, so the hunt that resumes after a loss sees qualified results from its first pair on.
 
 We looked at the parity test of the slip path for this and did not take it. Its limit cannot serve both ends of the error range, and a pattern that starts a codeword is followed by three true codewords and passes at any limit (the top-level align-like tests plant exactly that). The zero bits separate the two cases at every error rate we specify. With the checks and the bits taken as independent:
 
@@ -289,17 +291,17 @@ Every cycle the bench compares the design with the reference. In the slot of eac
      - a slip held to the end, a slip with a slip-back three frames later, a slip and slip-back inside one frame (anywhere and at multiples of 32 lanes), a slip on a frame boundary, a slip back from an inverted lock, 48 against 49 failing checks under a negated alignment word, and a negated alignment word over erased codewords 1 to 3, the last two in both polarities
      - 1, 2, 0, 0, 1, 1 and 2 slips as the rules give, 48 is a miss and 49 a slip, erased codewords make a miss
    * - ``test-framer-burst``
-     - wrong-sign bursts over one alignment word and over all of codeword 0, a negated alignment word in three frames running, bursts over four alignment words running
-     - no slip; lock held with one, one and three misses; loss at the fourth and relock
+     - wrong-sign bursts over one alignment word and over all of codeword 0, a negated alignment word in three frames running, bursts over four alignment words running, a burst over codeword 0 of the first frame that the hunt meets
+     - no slip; lock held with one, one and three misses; loss at the fourth and relock; lock at the pair the rules give, three frames after the burst
    * - ``test-framer-los``
      - four and six frames of all-zero LLRs, and three frames (fewer than ``n_loss``)
      - loss at the fourth missing alignment word, no word released while unlocked, relock; lock held through the short loss
    * - ``test-framer-fake``
-     - one to three alignment words or inverses per frame in the payload, 6 runs, and 2 runs with the patterns at the start of a codeword
+     - one to three alignment words or inverses per frame in the payload, 6 runs, 2 runs with the patterns at the start of a codeword, and one with a pattern ahead of the true word in the same input word of every frame, the stream starting just after an alignment word
      - lock on the true word within three frames every time, held with no miss
    * - ``test-framer-limits``
      - ``fr_thresh`` 0, 24 (errors 24, 25, and 104 normal and slipped), 64 on all-zero LLRs, 127 with the true word at offset 0; ``n_lock`` 0, 1, 3, 7; ``n_loss`` 0, 1, 2, 7 with ``n_loss - 1`` misses held, a hit, then ``n_loss`` misses; 22 and 23 zero bits read as 1, in both polarities; a pattern ahead of the true word in the same pair
-     - every boundary at its place: lock at the exact pair, loss at the exact pair, 22 taken and 23 refused, the hidden word locked one frame later
+     - every boundary at its place: lock at the exact pair, loss at the exact pair, 22 taken and 23 refused, the true word taken past the refused pattern
    * - ``test-framer-random``
      - 16 runs with random threshold (12 to 32), ``n_lock``, ``n_loss``, error rate up to 5e-2, gaps, polarity, payload patterns and 1 to 6 impairments, random initial flop state
      - the design equals the reference on every slot
@@ -319,7 +321,7 @@ PDR proves all of them unbounded, at a frame of four words with a 3-bit offset a
 Limits
 ~~~~~~
 
-- Only the lowest-offset hit of a pair is qualified. A pattern at a lower offset in the same pair as the true word, which can only lie in the last lanes of the previous frame, hides the true word for that frame and delays the lock by one frame. For the patterns of the fake-word bench this needs the pattern to start within the last ``o - 288`` lanes of a frame, at offset ``o`` of the true word, about 0.3% per pattern at most.
+- A wrong-sign burst over all of codeword 0 of the frame that the hunt meets inverts the zero bits with the word, so the hunt takes an inverted candidate. PRESYNC misses it a frame later, that word is not hunted again, and the lock comes three frames after the burst instead of one. A test of codewords 1 to 3 at the hunt offset would refuse the candidate, but it needs a second slip aligner and four stages, or a PRESYNC rule that restarts on the other polarity, and we have not built either. ``test-framer-burst`` holds the case.
 - A payload pattern that copies the alignment word and the 88 zero bits at their distance (216 bits) passes the qualification, and one that repeats at one place every frame is taken for the alignment word. Scrambled payload makes both negligible, which is why the payload is scrambled with a counter-derived seed.
 - The zero bits of the header are part of the synchronization pattern. A later use of those columns needs a new qualification.
 - The correlator runs on every pair, although only HUNT needs more than the recorded offset. Holding its input register outside HUNT would save most of its switching power, but the hunt would then need the check at the recorded offset from a separate count and a few pairs of warning before it resumes. This is not done.
