@@ -99,7 +99,7 @@ The header is the first 256 information bits of codeword 0, row 0 columns 0..255
    * - 152..167
      - stream-start field: ``START_PATTERN`` (0, 1, 0, 1 ... from column 152) on a stream's first frame, zero otherwise
    * - 168..255
-     - zero
+     - zero, checked by the receiver's hunt
 
 The alignment word is ``128'h37bf42e81b7765571f0c8c438c296d52`` with bit ``i`` sent ``i``-th. It has weight 64 and a peak aperiodic autocorrelation sidelobe of 10 (as a +-1 sequence). A receiver reads the stream-start field as set when it differs from ``START_PATTERN`` in at most 3 bits. A contiguous run of inverted bits over a zero field differs from the pattern in about half of the run, so a burst cannot fake a start.
 
@@ -173,11 +173,13 @@ The framer counts, on every valid word, the mismatches between the hard decision
    * - State
      - Behaviour
    * - HUNT
-     - takes the lowest offset with a normal or an inverted hit, records offset and polarity, and moves to PRESYNC with one hit counted
+     - takes the lowest offset whose hit qualifies (below), records offset and polarity, and moves to PRESYNC with one hit counted. A word with no qualified hit gives no hit
    * - PRESYNC
      - checks only the recorded position, 256 valid words after the last one. A hit of the recorded polarity counts, and ``N_LOCK`` consecutive hits move to LOCK. Anything else returns to HUNT
    * - LOCK
      - checks only the locked position. A normal hit clears the miss count. An inverted hit is a slip when the other three codewords of the frame's first word fail more than 48 of their 96 checks in the current polarity: the polarity toggles from that frame on and a slip is counted. Any other result is a miss, and ``N_LOSS`` consecutive misses return to HUNT
+
+A hit at offset ``o`` qualifies when it is the lowest hit among offsets ``32g..32g+31`` with ``g = o div 32``, and at most 22 of the 88 zero bits of the header (row 0 columns 168..255, lanes ``o+200..o+287`` of the same two words) read as 1 in the hit's polarity. A bit reads as 1 when its LLR is below zero for a normal hit and above zero for an inverted one, so a zero LLR reads as 0 either way.
 
 A window that passes both tests (possible only for ``T`` of 64 or more) counts as a normal hit in HUNT, and as a hit of the recorded polarity in PRESYNC and LOCK. The word whose check returns the machine to HUNT is not searched again, and the hunt resumes with the next valid word. A slip clears the miss count. An ``n_lock`` or ``n_loss`` of 0 acts as 1. The slip test takes the hard decisions of the LLRs as they would leave the framer in the current polarity, so an erased (zero) LLR reads as 0 in either polarity.
 

@@ -74,7 +74,7 @@ The same handshake rules are also written as concurrent assertions in the testbe
 Scoreboard
 ~~~~~~~~~~
 
-Before a run we work out which frames the framer will release, by walking its states over the alignment word of every frame. HUNT takes the first clean word from frame 1 on (frame 0 when the stream starts on a frame boundary), ``N_LOCK`` clean words in a row lock, and the frame whose word completed the lock is the first released. In LOCK every frame is released except the one that meets the ``N_LOSS``-th miss in a row, and any impairment over an alignment word counts as a miss. A relock after a loss follows the same rule, so a loss ending inside frame ``e`` must be followed by frame ``e+2`` at the output.
+Before a run we work out which frames the framer will release, by walking its states over the alignment word of every frame. HUNT takes the first clean word from frame 1 on (frame 0 when the stream starts on a frame boundary), ``N_LOCK`` clean words in a row lock, and the frame whose word completed the lock is the first released. In LOCK every frame is released except the one that meets the ``N_LOSS``-th miss in a row, and any impairment over an alignment word counts as a miss. The walk does not model the hunt's check of the zero bits of the header, so no test places an impairment over them in a frame that the hunt meets. A relock after a loss follows the same rule, so a loss ending inside frame ``e`` must be followed by frame ``e+2`` at the output.
 
 Each output frame is matched by content against the frames still pending, in order:
 
@@ -181,7 +181,7 @@ Each case is a make target ``test-top-<case>``. The long throughput runs use ``T
      - every frame recovered
    * - ``align-like``
      - the same payload every frame but for a frame number, with copies of the alignment word and its scrambled image for frame 0 at codeword 200; the stream starts ahead of the image
-     - the framer hunts the image, misses it a frame later and locks on the true word at frame 3; every frame from there on correct
+     - the framer refuses the image, which the zero bits of the header do not follow, and locks on the true word at frame 2; every frame from there on correct
    * - ``los-midframe``
      - loss of signal from word 200 of frame 4 to word 72 of frame 6, loss over rows 508 to 511 of frame 10
      - lock held, no unflagged frame wrong, frames away from the loss correct
@@ -284,7 +284,7 @@ We ran the 33 cases with ``make -k -j3`` and the target of each case, on a share
    * - ``noise-free``
      - pass
      - 41
-     - 10 frames out, latency 1,638 cycles
+     - 10 frames out, latency 1,639 cycles
    * - ``awgn-1e3``, ``awgn-5e3``, ``awgn-1e2``
      - pass
      - 39 to 48
@@ -296,7 +296,7 @@ We ran the 33 cases with ``make -k -j3`` and the target of each case, on a share
    * - ``full-rate``
      - pass
      - 94
-     - 38 frames, latency 1,638 cycles for every frame
+     - 38 frames, latency 1,639 cycles for every frame
    * - ``bp-full``
      - pass
      - 65

@@ -108,7 +108,7 @@ Register stage 1 holds the newest valid word and the hard decisions of the word 
      - 
      - fine step, polarity restore
 
-Every datapath register loads only behind a valid pair (or a valid word, in the delay line), so a gap in ``i_valid`` moves down as a bubble and the data registers keep their contents. The valid bits run down a shift register every cycle.
+Every datapath register loads only behind a valid pair (or a valid word, in the delay line), so a gap in ``i_valid`` moves down as a bubble and the data registers keep their contents. The segment counts of stage 2 are the exception. They load every cycle, which keeps the enable multiplexer off the longest path of the framer, and this is safe because their inputs change only with a new valid word and stage 3 reads them one cycle after its pair. The valid bits run down a shift register every cycle.
 
 Correlation
 ~~~~~~~~~~~
@@ -126,7 +126,7 @@ The candidates are the first hit of each group of 32 offsets (``32g`` to ``32g+3
 
 Without the qualification, a pattern in the payload is taken, missed in PRESYNC one frame later, and the true word of the frame in between is passed over. A qualified hunt takes the first true alignment word it sees in full, so with ``n_lock`` of 2 the lock comes at most one frame and a word after that word, as on a payload without patterns.
 
-In hardware the qualification rides on the pick. The hard decisions of the pair for both polarities come from the LLR delay line, which holds the pair at stage 4, and cover lanes 200 to 1438. Group ``g`` reads its own fixed window of 119 lanes (``32g+200`` to ``32g+318``) in the polarity of its first hit, so no selector is needed. In stage 5 each group masks the window to the 88 lanes from its first hit on, with a decode of the five-bit index, counts the ones and compares the count with 22. The 36 counters of 119 masked bits are the main cost, about 15,000 cells. Stage 6 takes the lowest qualified group through a one-hot AND-OR tree. The state machine moves from stage 5 to stage 6, so the LLR delay line grows by one word (5,760 flops), the results at the recorded offset and of the slip test wait one more stage, and the latency grows by one cycle. The state machine itself is unchanged: its hunt input is the qualified hit. Every pair's lowest hit is qualified whatever the state, so the hunt that resumes after a loss sees qualified results from its first pair on.
+In hardware the qualification rides on the pick. The hard decisions of the pair for both polarities come from the LLR delay line, which holds the pair at stage 4, and cover lanes 200 to 1438. Group ``g`` reads its own fixed window of 119 lanes (``32g+200`` to ``32g+318``) in the polarity of its first hit, so no selector is needed. In stage 5 each group masks the window to the 88 lanes from its first hit on, with a decode of the five-bit index, counts the ones and compares the count with 22. The 36 counters of 119 masked bits are the main new cost, and the pick alone synthesizes to about 27,000 cells. Stage 6 takes the lowest qualified group through a one-hot AND-OR tree. The state machine moves from stage 5 to stage 6, so the LLR delay line grows by one word (5,760 flops), the results at the recorded offset and of the slip test wait one more stage, and the latency grows by one cycle. The state machine itself is unchanged: its hunt input is the qualified hit. Every pair's candidates are qualified whatever the state, so the hunt that resumes after a loss sees qualified results from its first pair on.
 
 We looked at the parity test of the slip path for this and did not take it. Its limit cannot serve both ends of the error range, and a pattern that starts a codeword is followed by three true codewords and passes at any limit (the top-level align-like tests plant exactly that). The zero bits separate the two cases at every error rate we specify. With the checks and the bits taken as independent:
 
@@ -237,7 +237,39 @@ The synchronous reset clears the valid shift registers, the state machine, the e
 Size and timing
 ~~~~~~~~~~~~~~~
 
-We synthesized the framer alone at the ASAP7 slow corner with RVT cells and the 2.083 ns clock, with 40% of the period given to each port. It came to 79,037 registers and 578,533 cells (0.074 square millimetres), and the clock was met on the synthesis layout estimate. The worst path runs from the pair-valid bit of stage 5 through the state machine's choice of offset into the coarse selector of the LLRs, whose select and enable lines fan out to about 5,900 flops. Synthesis traded the spare time for area, and it estimated a build for speed at about 750 ps to spare. No layout has been run.
+We synthesize at the ASAP7 slow corner with RVT cells and the 2.083 ns clock, with 40% of the period given to each port, and read the synthesis layout estimate. Synthesis trades spare time for area, so the slack it reports is what is left after that trade, not the margin of the logic. A build of the whole framer needs about 4.4 GB, and while larger jobs held the machine we timed it in parts, each with its inputs taken from registers as in the framer:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Cells
+     - Worst path
+     - Slack (ps)
+   * - correlator, segment counts with an enable
+     - 343,323
+     - window register to ``seg_count_r``
+     - 8
+   * - correlator, segment counts loading every cycle
+     - 293,813
+     - window register to ``seg_count_r``
+     - 204
+   * - pick with the qualification
+     - about 27,000
+     - ``first_inv_r`` through a group's count to ``qualified_r``
+     - 252
+   * - framer with the correlator replaced by a register stub
+     - 297,603
+     - ``pair_valid_r[6]`` through the state machine's offset to ``u_shift.mid_r``
+     - 41
+   * - the same
+     - 
+     - ``u_lock.offset_r`` to ``u_slip.u_shift.mid_r``
+     - 46
+
+The correlator's path was the worst of the framer (66 ps in the last whole build). The segment counts now load every cycle, which removes the enable multiplexer from 27,648 flops and a level from the path, and synthesis keeps about 50,000 fewer cells. The qualification adds no path under 100 ps.
+
+The two coarse selectors remain under 100 ps. Their select lines fan out to about 5,900 and 1,800 flops, and the buffer trees take most of the period. We tried a one-hot coarse select kept in a register (43 ps, and 30% more area in the framer without its correlator) and an LLR select taken from the state register alone (2 ps, because synthesis spent the time it freed on area), and kept neither. Registered copies of the select for slices of the lanes would cut the fan-out, if synthesis keeps them apart. No layout has been run, and the whole framer has not been synthesized since these changes.
 
 .. list-table::
    :header-rows: 1
@@ -248,12 +280,12 @@ We synthesized the framer alone at the ASAP7 slow corner with RVT cells and the 
      - 7,776
    * - segment counts (1,152 x 4 x 6), hit vectors, thresholds
      - 29,968
-   * - pick
-     - 339
+   * - pick, with the qualification
+     - 593
    * - slip test
-     - 3,561
+     - 3,563
    * - LLR delay line and the pair
-     - 28,800
+     - 34,560
    * - LLR alignment, coarse stage
      - 5,920
    * - output
@@ -261,9 +293,7 @@ We synthesized the framer alone at the ASAP7 slow corner with RVT cells and the 
    * - state machine, configuration, valid bits
      - 63
    * - total
-     - 82,204
-
-Synthesis keeps 79,037 of them. Almost all of the difference is in the segment counts, of which it keeps 24,483 bits.
+     - 88,220
 
 Verification
 ~~~~~~~~~~~~

@@ -486,6 +486,24 @@ static void aligned_word(const bfec_rx_t *rx, long start, int offset, int polari
     }
 }
 
+/* Zero bits of the header (row 0 columns 168..255) that read as 1 at a hunt candidate. */
+#define FR_ZERO_LINE 200
+#define FR_ZERO_BITS 88
+#define FR_ZERO_LIMIT 22
+
+static int zero_field_ones(const bfec_rx_t *rx, long w, int offset, int polarity)
+{
+    const signed char *a = ring_word(rx, w);
+    const signed char *b = ring_word(rx, w + 1);
+    int ones = 0;
+    for (int i = 0; i < FR_ZERO_BITS; i++) {
+        int src = offset + FR_ZERO_LINE + i;
+        signed char x = src < BFEC_LANES ? a[src] : b[src - BFEC_LANES];
+        ones += polarity ? x > 0 : x < 0;
+    }
+    return ones;
+}
+
 static void release(bfec_rx_t *rx, long start, int sos)
 {
     release_t *r = &rx->released[rx->released_count++];
@@ -514,6 +532,11 @@ static void framer_step(bfec_rx_t *rx, long w)
             int miss = mismatches(packed, o);
             if (miss > t && miss < 128 - t)
                 continue;
+            /* only the lowest hit of each group of 32 offsets is a candidate */
+            if (zero_field_ones(rx, w, o, miss > t) > FR_ZERO_LIMIT) {
+                o |= 31;
+                continue;
+            }
             rx->offset = o;
             rx->polarity = miss > t;
             rx->hits = 1;

@@ -453,7 +453,6 @@ package bfec_tb_pkg;
     int unsigned mfc_first;
     int unsigned status;
     tb_impairment imps[$];
-    int unsigned lock_delay;  // extra frames before lock, when the test forces a false hunt
     bit drops_allowed;  // skipped frames are output-buffer drops, reported
     bit flags_allowed;  // any frame may be flagged uncorrectable (noisy channel)
     bit check_latency;
@@ -482,7 +481,6 @@ package bfec_tb_pkg;
       payload = PAY_RANDOM;
       mfc_first = 0;
       status = 'h5a;
-      lock_delay = 0;
       drops_allowed = 0;
       flags_allowed = 0;
       check_latency = 0;
@@ -590,9 +588,9 @@ package bfec_tb_pkg;
 
     // EXPECTATIONS
     // Walks the framer's states over the alignment word of every frame. HUNT takes the first
-    // clean word at or after the first one sent in full (later when the test plants a false
-    // one), PRESYNC needs N_LOCK clean words in a row, and LOCK releases every frame except
-    // the one that meets the N_LOSS-th miss in a row. Any impairment over a word is a miss.
+    // clean word at or after the first one sent in full, PRESYNC needs N_LOCK clean words in
+    // a row, and LOCK releases every frame except the one that meets the N_LOSS-th miss in a
+    // row. Any impairment over a word is a miss.
     // A reset of the receive path drops lock, and the hunt starts again at the frame whose
     // first word is the first one seen after it.
     function void plan();
@@ -608,7 +606,7 @@ package bfec_tb_pkg;
       first_of_stream = new[limit];
       flag_ok = new[limit];
       hard = new[limit];
-      hunt_from = ((cfg.start_pos == 0) ? 0 : 1) + cfg.lock_delay;
+      hunt_from = (cfg.start_pos == 0) ? 0 : 1;
       hits = 0;
       misses = 0;
       locked = 0;

@@ -148,10 +148,9 @@ package bfec_tb_tests_pkg;
         cfg.frames = 10;
         cfg.payload = PAY_ALIGN_LIKE;
         cfg.mfc_first = 'hfff8;
-        // The stream starts ahead of the image in frame 0, so the hunt takes it first,
-        // misses it one frame later and locks on frames 2 and 3.
+        // The stream starts ahead of the image in frame 0. The hunt refuses it, because the
+        // zero bits of the header do not follow it, and locks on frames 1 and 2.
         cfg.start_pos = 10 * LANES + 300;
-        cfg.lock_delay = 1;
       end
 
       // DESIGN REVIEW
@@ -291,13 +290,12 @@ package bfec_tb_tests_pkg;
       end
       "tx-align-like": begin
         // As align-like, through the transmit path: the receiver starts at word 10 of frame
-        // 0, ahead of the image, hunts it, misses it a frame later and locks on frame 3.
+        // 0, ahead of the image, refuses it and locks on frame 2.
         cfg.seed = 174;
         cfg.frames = 10;
         cfg.loopback = 1;
         cfg.payload = PAY_ALIGN_LIKE;
         cfg.start_pos = 10 * LANES;
-        cfg.lock_delay = 1;
       end
 
       default: return null;

@@ -1,6 +1,7 @@
 // Frame alignment search, lock state machine and frame-aligned LLR output.
 module bfec_framer
   import bfec_pkg::*;
+  import bfec_ldpc_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -24,7 +25,12 @@ module bfec_framer
 
   localparam int unsigned OFFSET_W = $clog2(LANES);
   localparam int unsigned PAIR_LANES = 2 * LANES - 1;  // a word and all but the last lane of the next
-  localparam int unsigned DECIDE = 5;  // stage at which the state machine sees a pair
+  localparam int unsigned DECIDE = 6;  // stage at which the state machine sees a pair
+  localparam int unsigned ZERO_FIRST = HDR_START_LSB + START_W;  // zero bits of the header
+  localparam int unsigned ZERO_BITS = HDR_BITS - ZERO_FIRST;
+  localparam int unsigned ZERO_LINE = info_line(ZERO_FIRST);
+  localparam int unsigned ZERO_LIMIT = 22;  // a quarter of the zero bits
+  localparam int unsigned ZERO_LANES = LANES + ZERO_BITS - 1;
 
   // CONFIGURATION
   logic [FR_THRESH_W-1:0] thresh_r;
@@ -95,13 +101,29 @@ module bfec_framer
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_thresh(thresh_r),
-      .i_enable(pair_valid_r[2:1]),
+      .i_enable(pair_valid_r[2]),
       .i_window(window),
       .o_hit_norm(hit_norm),
       .o_hit_inv(hit_inv)
   );
 
   // HUNT AND CHECK PICK
+  // The zero bits of the header at every offset are read from the pair in the delay line,
+  // which holds it at stage 4.
+  llr_t [     LANES-1:0] delay_r  [DECIDE-1];
+  llr_t [ZERO_LANES-1:0] zero_llr;
+  logic [ZERO_LANES-1:0] zero_neg;
+  logic [ZERO_LANES-1:0] zero_pos;
+
+  assign zero_llr = {delay_r[2][ZERO_LINE+ZERO_LANES-LANES-1:0], delay_r[3][LANES-1:ZERO_LINE]};
+
+  always_comb begin
+    for (int l = 0; l < ZERO_LANES; l++) begin
+      zero_neg[l] = zero_llr[l][LLR_W-1];
+      zero_pos[l] = !zero_llr[l][LLR_W-1] && zero_llr[l][LLR_W-2:0] != '0;
+    end
+  end
+
   logic [OFFSET_W-1:0] offset;
   logic [OFFSET_W-1:0] offset_nxt;
   logic                hunt_hit;
@@ -111,13 +133,17 @@ module bfec_framer
   logic                check_inv;
 
   bfec_framer_pick #(
-      .OFFSET_W(OFFSET_W)
+      .OFFSET_W  (OFFSET_W),
+      .ZERO_BITS (ZERO_BITS),
+      .ZERO_LIMIT(ZERO_LIMIT)
   ) u_pick (
       .i_clk(i_clk),
-      .i_enable(pair_valid_r[4:3]),
+      .i_enable(pair_valid_r[5:3]),
       .i_hit_norm(hit_norm),
       .i_hit_inv(hit_inv),
       .i_offset(offset),
+      .i_zero_neg(zero_neg),
+      .i_zero_pos(zero_pos),
       .o_hunt_hit(hunt_hit),
       .o_hunt_inv(hunt_inv),
       .o_hunt_offset(hunt_offset),
@@ -128,6 +154,8 @@ module bfec_framer
   // SLIP TEST
   logic [PAIR_LANES-INNER_N-1:0] slip_neg;
   logic [PAIR_LANES-INNER_N-1:0] slip_pos;
+  logic                          slip_fail_norm;
+  logic                          slip_fail_inv;
   logic                          fail_norm;
   logic                          fail_inv;
 
@@ -142,9 +170,17 @@ module bfec_framer
       .i_neg(slip_neg),
       .i_pos(slip_pos),
       .i_offset(offset),
-      .o_fail_norm(fail_norm),
-      .o_fail_inv(fail_inv)
+      .o_fail_norm(slip_fail_norm),
+      .o_fail_inv(slip_fail_inv)
   );
+
+  // The slip result waits one stage for the hunt qualification.
+  always_ff @(posedge i_clk) begin
+    if (pair_valid_r[DECIDE-1]) begin
+      fail_norm <= slip_fail_norm;
+      fail_inv  <= slip_fail_inv;
+    end
+  end
 
   // LOCK STATE MACHINE
   logic                  lock_valid;
@@ -189,7 +225,6 @@ module bfec_framer
   // WORD DELAY TO THE DECISION
   // The LLRs wait for the hunt result, so the frame that locks at its first hit is aligned
   // with the offset found in it.
-  llr_t [LANES-1:0] delay_r   [DECIDE-1];
   llr_t [LANES-1:0] decide_word;
   llr_t [LANES-1:0] decide_prev_r;
 

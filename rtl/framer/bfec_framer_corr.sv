@@ -6,7 +6,7 @@ module bfec_framer_corr
     input logic i_rst_n,
 
     input logic [FR_THRESH_W-1:0] i_thresh,
-    input logic [            1:0] i_enable,  // a pair enters stage 1, stage 2
+    input logic                   i_enable,  // a pair enters stage 2
 
     input logic [LANES+AW_W-2:0] i_window,  // hard decisions, this word then the next
 
@@ -35,15 +35,16 @@ module bfec_framer_corr
 
   // SEGMENT COUNTS
   // Four 32-bit compressor trees per offset in the first stage, their sum in the second.
+  // The counts load every cycle, without the enable multiplexer on the longest path. The
+  // window changes only with a new valid word, and the next stage reads the counts one
+  // cycle after its pair, so they always belong to that pair.
   logic [SEGS-1:0][SEG_CNT_W-1:0] seg_count_r[LANES];
 
   always_ff @(posedge i_clk) begin
-    if (i_enable[0]) begin
-      for (int o = 0; o < LANES; o++) begin
-        for (int s = 0; s < SEGS; s++) begin
-          seg_count_r[o][s] <=
-              SEG_CNT_W'($countones(i_window[o+s*SEG+:SEG] ^ ALIGN_WORD[s*SEG+:SEG]));
-        end
+    for (int o = 0; o < LANES; o++) begin
+      for (int s = 0; s < SEGS; s++) begin
+        seg_count_r[o][s] <=
+            SEG_CNT_W'($countones(i_window[o+s*SEG+:SEG] ^ ALIGN_WORD[s*SEG+:SEG]));
       end
     end
   end
@@ -57,7 +58,7 @@ module bfec_framer_corr
   endfunction
 
   always_ff @(posedge i_clk) begin
-    if (i_enable[1]) begin
+    if (i_enable) begin
       for (int o = 0; o < LANES; o++) begin
         o_hit_norm[o] <= total(seg_count_r[o]) <= thresh_norm_r;
         o_hit_inv[o]  <= total(seg_count_r[o]) >= thresh_inv_r;

@@ -1,15 +1,23 @@
-// Lowest-offset hit for the hunt, and the test results at the recorded offset.
+// Hunt hit qualified on the zero bits of the header, and the test results at the recorded
+// offset.
 module bfec_framer_pick
   import bfec_pkg::*;
 #(
-    parameter int unsigned OFFSET_W = $clog2(LANES)
+    parameter int unsigned OFFSET_W   = $clog2(LANES),
+    parameter int unsigned IDX_W      = 5,              // offsets 32g to 32g+31 form group g
+    parameter int unsigned ZERO_BITS  = 88,
+    parameter int unsigned ZERO_LIMIT = 22
 ) (
     input logic       i_clk,
-    input logic [1:0] i_enable, // a pair enters stage 1, stage 2
+    input logic [2:0] i_enable, // a pair enters stage 1, 2, 3
 
     input logic [LANES-1:0] i_hit_norm,
     input logic [LANES-1:0] i_hit_inv,
     input logic [OFFSET_W-1:0] i_offset,  // recorded offset
+
+    // zero bits of the header for every offset, in step with stage 2
+    input logic [LANES+ZERO_BITS-2:0] i_zero_neg,  // LLR below zero
+    input logic [LANES+ZERO_BITS-2:0] i_zero_pos,  // LLR above zero
 
     output logic                o_hunt_hit,
     output logic                o_hunt_inv,
@@ -18,12 +26,13 @@ module bfec_framer_pick
     output logic                o_check_inv
 );
 
-  localparam int unsigned IDX_W = 5;
   localparam int unsigned GROUP = 1 << IDX_W;
   localparam int unsigned GROUPS = LANES / GROUP;
   localparam int unsigned GROUP_W = OFFSET_W - IDX_W;
   localparam int unsigned SCAN_W = 6;
   localparam int unsigned SCAN = 1 << SCAN_W;
+  localparam int unsigned ZERO_SPAN = GROUP + ZERO_BITS - 1;  // lanes that one group needs
+  localparam int unsigned ONES_W = $clog2(ZERO_SPAN + 1);
 
   // Index of the lowest set bit, found by halving. An empty word gives all ones.
   function automatic logic [SCAN_W-1:0] lowest_set(input logic [SCAN-1:0] bits);
@@ -69,30 +78,70 @@ module bfec_framer_pick
     end
   end
 
-  // STAGE 2: ACROSS GROUPS
-  // The group results are padded with zeros to 64 entries. An empty hit vector points past
-  // the last group, so the hunt offset is forced to zero there.
-  logic                          any;
-  logic [GROUP_W-1:0]            group;
-  logic [   SCAN-1:0]            first_inv_pad;
-  logic [   SCAN-1:0][IDX_W-1:0] first_pad;
-  logic [   SCAN-1:0]            sel_norm_pad;
-  logic [   SCAN-1:0]            sel_inv_pad;
+  // STAGE 2: QUALIFY EACH GROUP'S FIRST HIT
+  // The zero bits of a candidate are the ZERO_BITS lanes of its group's window from its fine
+  // offset on. They are masked rather than shifted out, so the count follows a shallow decode
+  // of the offset. Each group reads its window in the polarity of its own first hit.
+  logic [GROUPS-1:0][ZERO_SPAN-1:0] zero_group;
+  logic [GROUPS-1:0][ZERO_SPAN-1:0] in_field;
+  logic [GROUPS-1:0][   ONES_W-1:0] ones;
+  logic [GROUPS-1:0]                qualified;
 
-  assign any           = |any_r;
-  assign group         = GROUP_W'(lowest_set(SCAN'(any_r)));
-  assign first_inv_pad = SCAN'(first_inv_r);
-  assign first_pad     = (SCAN * IDX_W)'(first_r);
-  assign sel_norm_pad  = SCAN'(sel_norm_r);
-  assign sel_inv_pad   = SCAN'(sel_inv_r);
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      zero_group[g] = first_inv_r[g] ? i_zero_pos[g*GROUP+:ZERO_SPAN]
+                                     : i_zero_neg[g*GROUP+:ZERO_SPAN];
+      for (int i = 0; i < ZERO_SPAN; i++) begin
+        in_field[g][i] = i >= int'(first_r[g]) && i < int'(first_r[g]) + ZERO_BITS;
+      end
+      ones[g] = ONES_W'($countones(zero_group[g] & in_field[g]));
+      qualified[g] = any_r[g] && ones[g] <= ONES_W'(ZERO_LIMIT);
+    end
+  end
+
+  // The recorded offset's group is padded with zeros to 64 entries.
+  logic [SCAN-1:0] sel_norm_pad;
+  logic [SCAN-1:0] sel_inv_pad;
+
+  assign sel_norm_pad = SCAN'(sel_norm_r);
+  assign sel_inv_pad  = SCAN'(sel_inv_r);
+
+  logic [GROUPS-1:0]            qualified_r;
+  logic [GROUPS-1:0][IDX_W-1:0] cand_first_r;
+  logic [GROUPS-1:0]            cand_inv_r;
+  logic                         check_norm_r;
+  logic                         check_inv_r;
 
   always_ff @(posedge i_clk) begin
     if (i_enable[1]) begin
-      o_hunt_hit    <= any;
-      o_hunt_inv    <= any && first_inv_pad[group];
-      o_hunt_offset <= any ? {group, first_pad[group]} : '0;
-      o_check_norm  <= sel_norm_pad[i_offset[OFFSET_W-1:IDX_W]];
-      o_check_inv   <= sel_inv_pad[i_offset[OFFSET_W-1:IDX_W]];
+      qualified_r  <= qualified;
+      cand_first_r <= first_r;
+      cand_inv_r   <= first_inv_r;
+      check_norm_r <= sel_norm_pad[i_offset[OFFSET_W-1:IDX_W]];
+      check_inv_r  <= sel_inv_pad[i_offset[OFFSET_W-1:IDX_W]];
+    end
+  end
+
+  // STAGE 3: ACROSS GROUPS
+  // The lowest qualified group is marked one-hot, and AND-OR trees take its hit.
+  logic [  GROUPS-1:0] first_group;
+  logic [OFFSET_W-1:0] hunt_offset;
+
+  always_comb begin
+    hunt_offset = '0;
+    for (int g = 0; g < GROUPS; g++) begin
+      first_group[g] = qualified_r[g] && !(|(qualified_r & ((GROUPS'(1) << g) - GROUPS'(1))));
+      hunt_offset |= first_group[g] ? {GROUP_W'(g), cand_first_r[g]} : '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_enable[2]) begin
+      o_hunt_hit    <= |qualified_r;
+      o_hunt_inv    <= |(first_group & cand_inv_r);
+      o_hunt_offset <= hunt_offset;
+      o_check_norm  <= check_norm_r;
+      o_check_inv   <= check_inv_r;
     end
   end
 

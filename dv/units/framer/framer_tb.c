@@ -18,6 +18,9 @@ typedef uint32_t svBitVecVal;  // as fixed by the DPI standard
 #define VEC_WORDS (LANES * LLR_W / 32)
 #define HARD_WORDS ((2 * LANES + 63) / 64)
 #define SLIP_CHECKS 96
+#define ZERO_LINE 200  // zero bits of the header, row 0 columns 168..255
+#define ZERO_BITS 88
+#define ZERO_LIMIT 22
 
 static const uint64_t AW_LO = 0x1f0c8c438c296d52ULL;
 static const uint64_t AW_HI = 0x37bf42e81b776557ULL;
@@ -83,7 +86,8 @@ static int unsat_checks(const uint8_t *line) {
 // IMP_INVERT is a polarity slip of the channel, IMP_FLIP a burst of negated LLRs that
 // leaves the channel polarity alone. IMP_CHECKS negates the parity LLRs of the first
 // `param` checks of codewords 1 to 3 of a frame, so exactly that many checks fail.
-enum { IMP_INVERT, IMP_ZERO, IMP_WRONG, IMP_AW_ERRORS, IMP_FLIP, IMP_CHECKS };
+// IMP_ZERO_ONES sends exactly `param` of the zero bits of a frame's header as ones.
+enum { IMP_INVERT, IMP_ZERO, IMP_WRONG, IMP_AW_ERRORS, IMP_FLIP, IMP_CHECKS, IMP_ZERO_ONES };
 
 typedef struct {
   int kind;
@@ -106,6 +110,9 @@ typedef struct {
   double gap_prob;  // chance of a gap after a valid word
   int gap_max;
   int fakes;  // alignment words or their inverse placed in the payload of every frame
+  int fake_cw_start;  // the patterns start a codeword
+  long long fake_tail_frame;  // frame whose last codeword starts with the alignment word
+  int fake_tail_every;  // every frame's last codeword does
   int invert_all;
   int nimp;
   imp_t imp[MAX_IMP];
@@ -160,6 +167,7 @@ static run_t *add_run(const char *label, uint64_t seed) {
   r->exp_lock_pair = -1;
   r->truth = 2;
   r->exp_loss_pair = -1;
+  r->fake_tail_frame = -1;
   return r;
 }
 
@@ -228,10 +236,13 @@ static void make_frame(long long f, int8_t *llr) {
     int x = range_rand(&s, 0, 128);
     int inv = (int)(splitmix(&s) & 1);
     for (int i = 0; i < AW_LEN; i++) {
-      int k = 128 + x + i;
+      int k = run->fake_cw_start ? i : 128 + x + i;
       int pos = (k < CW_INFO) ? c * CW_LEN + info_line(k) : (c + 1) * CW_LEN + info_line(k - CW_INFO);
       b[pos] = (uint8_t)(aw_bit(i) ^ inv);
     }
+  }
+  if (f == run->fake_tail_frame || run->fake_tail_every) {
+    for (int i = 0; i < AW_LEN; i++) b[(CWS - 1) * CW_LEN + i] = (uint8_t)aw_bit(i);
   }
 
   for (int c = 0; c < CWS; c++) encode_cw(b + c * CW_LEN);
@@ -266,6 +277,11 @@ static void make_frame(long long f, int8_t *llr) {
       for (int n = 0; n < im->param; n++) {
         long long p = a + (1 + n / CW_PAR) * CW_LEN + 128 + n % CW_PAR;
         if (p < base + FRAME_LEN) llr[p - base] = negate_llr(llr[p - base]);
+      }
+    } else if (im->kind == IMP_ZERO_ONES) {
+      for (int i = 0; i < ZERO_BITS; i++) {
+        int mag = range_rand(&s, 1, 15);
+        llr[ZERO_LINE + i] = (int8_t)((i < im->param) ? -mag : mag);
       }
     } else if (im->kind == IMP_AW_ERRORS) {
       int pick[AW_LEN];
@@ -394,6 +410,17 @@ static int slip_unsat(const int8_t *prev, const int8_t *cur, int offset, int inv
   return unsat;
 }
 
+// Zero bits of the header that read as 1 at a hunt candidate, in its polarity.
+static int zero_ones(const int8_t *prev, const int8_t *cur, int offset, int inverted) {
+  int ones = 0;
+  for (int i = 0; i < ZERO_BITS; i++) {
+    int lane = offset + ZERO_LINE + i;
+    int8_t v = (lane < LANES) ? prev[lane] : cur[lane - LANES];
+    ones += inverted ? v > 0 : v < 0;
+  }
+  return ones;
+}
+
 static void truth_check_frame(long long pair, int offset, int inverted) {
   long long pos = run->phase + pair * LANES + offset;
   if (run->truth == 0) return;
@@ -423,6 +450,11 @@ static void framer_pair(const int8_t *prev, const int8_t *cur, expect_t *e) {
       int norm = mm <= thresh;
       int inv = mm >= AW_LEN - thresh;
       if (norm || inv) {
+        // Only the lowest hit of each group of 32 offsets is a candidate.
+        if (zero_ones(prev, cur, o, !norm) > ZERO_LIMIT) {
+          o |= 31;
+          continue;
+        }
         fm.offset = o;
         fm.inverted = !norm;
         fm.word = 0;
@@ -711,6 +743,15 @@ static void plan_burst(void) {
   r->exp_locks = 2;
   r->relock_from = frame_pos(r, 5) + AW_LEN + 20;
   r->max_relock_frames = 3.0;
+
+  // The burst inverts the zero bits with the word, so the hunt takes an inverted candidate,
+  // PRESYNC misses it and that word is not hunted again: lock comes three frames later.
+  r = add_run("wrong-sign burst over codeword 0 of the first frame hunted", splitmix(&plan_rng));
+  r->phase = phase_for(600, 20);
+  r->words = 6 * FRAME_WORDS;
+  add_imp(r, IMP_WRONG, frame_pos(r, 0), CW_LEN, 0);
+  r->exp_lock_pair = 20 + 3 * FRAME_WORDS;
+  r->max_lock_frames = 0;
 }
 
 static void plan_los(void) {
@@ -757,10 +798,31 @@ static void plan_fake(void) {
     r->fakes = 1 + i % 3;
     r->ber = (i & 1) ? 1e-2 : 0.0;
     r->invert_all = i == 5;
-    r->exp_locks = -1;
-    r->max_lock_frames = 8.0;
     r->exp_misses = 0;
   }
+
+  // A pattern at the start of a codeword is followed by three true codewords.
+  for (int i = 0; i < 2; i++) {
+    char label[96];
+    int offset = range_rand(&plan_rng, 0, LANES - 1);
+    snprintf(label, sizeof(label), "alignment patterns at codeword starts, offset %d", offset);
+    run_t *r = add_run(label, splitmix(&plan_rng));
+    r->phase = phase_for(offset, range_rand(&plan_rng, 0, 255));
+    r->words = 10 * FRAME_WORDS;
+    r->fakes = 2 + i;
+    r->fake_cw_start = 1;
+    r->ber = i ? 1e-2 : 0.0;
+    r->exp_misses = 0;
+  }
+
+  // The pattern sits in the same word as the true one, at a lower offset, in every frame,
+  // and the stream starts just after an alignment word.
+  run_t *r = add_run("alignment pattern ahead of the true word in every frame", splitmix(&plan_rng));
+  r->phase = phase_for(1000, 255);
+  r->words = 10 * FRAME_WORDS;
+  r->fake_tail_every = 1;
+  r->ber = 1e-2;
+  r->exp_misses = 0;
 }
 
 static void plan_limits(void) {
@@ -792,13 +854,14 @@ static void plan_limits(void) {
   r->exp_misses = 3;
   r->exp_slips = 1;
 
+  // Every offset 32g is a candidate here, and one whose zero bits overlap most of the true
+  // ones can pass, so the lock depends on the payload and only the reference is followed.
   r = add_run("fr_thresh 127: every window hits", splitmix(&plan_rng));
   r->thresh = 127;
   r->phase = phase_for(900, 3);
   r->words = 4 * FRAME_WORDS;
   r->truth = 0;
   r->exp_locks = -1;
-  r->exp_lock_pair = FRAME_WORDS;
   r->max_lock_frames = 0;
 
   r = add_run("fr_thresh 64: an all-zero window hits both ways", splitmix(&plan_rng));
@@ -847,6 +910,26 @@ static void plan_limits(void) {
     r->relock_from = frame_pos(r, second + need - 1) + AW_LEN;
     r->max_relock_frames = 3.0;
   }
+
+  for (int inverted = 0; inverted < 2; inverted++) {
+    r = add_run(inverted ? "zero bits: 23 read as 1 refused, 22 taken, inverted stream"
+                         : "zero bits: 23 read as 1 refused, 22 taken",
+                splitmix(&plan_rng));
+    r->phase = phase_for(inverted ? 1150 : 700, 20);
+    r->words = 5 * FRAME_WORDS;
+    r->invert_all = inverted;
+    add_imp(r, IMP_ZERO_ONES, frame_pos(r, 0), ZERO_BITS, 23);
+    add_imp(r, IMP_ZERO_ONES, frame_pos(r, 1), ZERO_BITS, 22);
+    r->exp_lock_pair = 20 + 2 * FRAME_WORDS;
+  }
+
+  // A pattern 288 lanes ahead of the true word, in the same pair, is refused in its own group
+  // and leaves the true word to a higher one.
+  r = add_run("pattern ahead of the alignment word in the same pair", splitmix(&plan_rng));
+  r->phase = phase_for(1000, 20);
+  r->words = 5 * FRAME_WORDS;
+  r->fake_tail_frame = frame_pos(r, 0) / FRAME_LEN - 1;
+  r->exp_lock_pair = 20 + FRAME_WORDS;
 }
 
 static void plan_random(int count) {

@@ -2,7 +2,7 @@
 module tb_framer;
   import bfec_pkg::*;
 
-  localparam longint LATENCY = 7;  // input valid to output valid, in cycles
+  localparam longint LATENCY = 8;  // input valid to output valid, in cycles
   localparam int WORD_BITS = LANES * LLR_W;
   localparam longint WATCHDOG = 64'd4_000_000;
 
