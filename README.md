@@ -47,11 +47,12 @@ Each figure names the make target that measured it. The accuracy figures come fr
 
 | Requirement | Target | Measured | Make target |
 |---|---|---|---|
-| Latency, a frame's last input to its last output, full rate | at most 1,800 cycles | 1,638 cycles, every frame | `make test-top-full-rate` |
+| Latency, a frame's last input to its last output, full rate | at most 1,800 cycles | 1,639 cycles, every frame | `make test-top-full-rate` |
 | Fixed-point loss against the floating-point model at post-FEC BER 1e-5 | at most 0.1 dB | 0.038 dB | `make perf` |
 | Post-FEC BER at pre-FEC BER 1.0e-2, over 2 x 10^8 payload bits | below 1e-6 | no bit in error | `make perf` |
 | Unflagged frames that differ from the payload, over the BER sweeps | zero | zero in about 18,000 frames | `make perf` |
 | Framer lock time from any lane and phase | within three frames | 1.01 to 1.89 frames, 12 starts | `make test-framer-lock` |
+| Framer lock time with alignment-word patterns in the payload | within three frames | 1.19 to 2.00 frames, 9 runs | `make test-framer-fake` |
 | Lock held at pre-FEC BER 5e-2 | 1,000 frames | 1,003 frames, no miss, at a measured 5.03e-2 | `make test-framer-hold` |
 | Staircase pass length | at most 250 cycles | 231 cycles, 250 with six replay stripes | `make test-window-storm` |
 | 100% input valid, tready high | no frame lost | 108 of 108 frames out | `make test-top-full-rate TOP_LONG_FRAMES=110` |
@@ -68,7 +69,7 @@ Synthesis, layout and equivalence results are in `doc/implementation.rst`. Every
 - `test-top-circulant-burst` fails: inverting exactly the 32 scattered bits of one information circulant gives another inner codeword, so its bits are marked reliable and the veto blocks their correction. The frame is flagged, never passed wrong. No contiguous burst produces this pattern.
 - With the default `n_burst` of 8, the burst rule also fires on AWGN: at pre-FEC BER 1e-2 it marks 38% of codewords unreliable, which removes the veto's protection from their bits. The accuracy targets above are met with it.
 - The framer's slip test reads the parity of three codewords. At pre-FEC BER 5e-2 a burst over the alignment word is taken for a slip about 4% of the time, by estimate, and about 6% of real slips are missed at the first word.
-- Payload that imitates the alignment word at several positions in every frame delayed lock to 4.8 frames in `make test-framer-fake`. Scrambled client data makes this rare.
+- A wrong-sign burst over all of codeword 0 of the first frame that the framer's hunt meets also inverts the zero bits of the header, so the hunt takes an inverted candidate and the lock comes three frames after the burst (`make test-framer-burst`).
 - The pre-FEC BER register counts corrections where they happen, about six frames ahead of the output frames that close its window.
 - `make synth` of the whole block has not been run: the units add up to about 5.8 million cells, and the window alone needed 14.5 GiB of the machine's 24 GB. The units are synthesized one at a time instead.
 - `bfec_tx`, `bfec_handoff`, `bfec_framer`, `bfec_ldpc_dec` and `bfec_sc_window` (0.3 to 2.8 million cells each) have not been laid out, and the design cannot be built at a reduced size. Their placement estimates leave 1 to 71 ps of slack, and with an ideal clock the window's commit-to-queue path misses by 645 ps and the inner decoder's minimum tree by 278 ps, so those paths are the timing risk.
