@@ -1,7 +1,7 @@
 Framer
 ------
 
-``bfec_framer`` finds the alignment word in the 1,152-lane LLR stream, runs the hunt, presync and lock state machine, and hands the inner decoder frame-aligned words with the polarity restored. It works on pairs of valid words. When a valid word arrives, the previous valid word and the new one form a pair, and every test and every output word of the framer belongs to one pair. Nothing in the framer waits for the units behind it. A pair formed by the word presented with ``i_valid`` in cycle ``t`` leaves in cycle ``t + 7``, whether or not its word is released.
+``bfec_framer`` finds the alignment word in the 1,152-lane LLR stream, runs the hunt, presync and lock state machine, and hands the inner decoder frame-aligned words with the polarity restored. It works on pairs of valid words. When a valid word arrives, the previous valid word and the new one form a pair, and every test and every output word of the framer belongs to one pair. Nothing in the framer waits for the units behind it. A pair formed by the word presented with ``i_valid`` in cycle ``t`` leaves in cycle ``t + 8``, whether or not its word is released.
 
 The rules it implements are those of the interface specification, sections "Frame format", "Inner code and line order" and "Framer". This note covers how it is built, the choices the specification leaves open, and how it was verified.
 
@@ -18,7 +18,7 @@ Files
    * - ``bfec_framer_corr.sv``
      - mismatch count and both threshold tests at the 1,152 offsets, two stages
    * - ``bfec_framer_pick.sv``
-     - lowest-offset hit for the hunt and the test results at the recorded offset, two stages
+     - first hit of each group of 32 offsets, its qualification on the zero bits of the header, the lowest qualified hit for the hunt, and the test results at the recorded offset, three stages
    * - ``bfec_framer_slip.sv``
      - alignment of the hard decisions and the parity checks of codewords 1 to 3, four stages
    * - ``bfec_framer_shift.sv``
@@ -66,7 +66,7 @@ Ports
 Pipeline
 ~~~~~~~~
 
-Register stage 1 holds the newest valid word and the hard decisions of the word before it, which is the pair. The correlation, pick and slip paths run in parallel to stage 5, where the state machine takes its step. The LLRs wait in a delay line and are aligned after the step, so a frame that locks at its very first hit (``n_lock`` of 1) is aligned with the offset found in its own word.
+Register stage 1 holds the newest valid word and the hard decisions of the word before it, which is the pair. The correlation, pick and slip paths run in parallel to stage 6, where the state machine takes its step. The LLRs wait in a delay line and are aligned after the step, so a frame that locks at its very first hit (``n_lock`` of 1) is aligned with the offset found in its own word.
 
 .. list-table::
    :header-rows: 1
@@ -92,31 +92,74 @@ Register stage 1 holds the newest valid word and the hard decisions of the word 
      - check parities counted per codeword, in each polarity
      - delay
    * - 5
-     - hunt result, hits at the recorded offset
+     - per group: first hit qualified or not; hits at the recorded offset
      - more than 48 of 96 checks failing, in each polarity
-     - the pair, for the coarse step of the alignment
+     - delay
    * - 6
+     - hunt result (lowest qualified hit), hits at the recorded offset
+     - the same result, one stage later
+     - the pair, for the coarse step of the alignment
+   * - 7
      - state machine and pair result
      - 
      - coarse step by the offset of the step
-   * - 7
+   * - 8
      - outputs
      - 
      - fine step, polarity restore
 
-Every datapath register loads only behind a valid pair (or a valid word, in the delay line), so a gap in ``i_valid`` moves down as a bubble and the data registers keep their contents. The valid bits run down a shift register every cycle.
+Every datapath register loads only behind a valid pair (or a valid word, in the delay line), so a gap in ``i_valid`` moves down as a bubble and the data registers keep their contents. The segment counts of stage 2 are the exception. They load every cycle, which keeps the enable multiplexer off the longest path of the framer, and this is safe because their inputs change only with a new valid word and stage 3 reads them one cycle after its pair. The valid bits run down a shift register every cycle.
 
 Correlation
 ~~~~~~~~~~~
 
 The window of offset ``o`` is the hard decisions of lanes ``o..o+127`` of the pair, 1,279 bits in all. The alignment word is a constant, so the XOR with it is only a choice of inverted inputs. Stage 2 counts the mismatches of each offset in four segments of 32 bits, one compressor tree each, which makes 4,608 trees of 32 inputs. Stage 3 adds the four 6-bit counts and makes both tests on the same sum, ``sum <= T`` and ``sum >= 128 - T``. Both thresholds are registered once from ``fr_thresh``, so the stage holds an adder of four small operands and two 8-bit comparisons. The same count serves the hunt and the check at the recorded offset.
 
-The pick works on groups of 32 offsets. In stage 4 each group gives the index of its first hit (a halving search), whether that hit is normal, and the two test results at the low five bits of the recorded offset. Stage 5 finds the first group with a hit and selects the group of the recorded offset. At ``T >= 64`` an offset can hit both ways, and the normal hit is taken.
+The pick works on groups of 32 offsets. In stage 4 each group gives the index of its first hit (a halving search), whether that hit is normal, and the two test results at the low five bits of the recorded offset. Stage 5 qualifies the first hit of every group and selects the group of the recorded offset. Stage 6 finds the first group whose hit qualified. At ``T >= 64`` an offset can hit both ways, and the normal hit is taken.
+
+Hunt qualification
+~~~~~~~~~~~~~~~~~~
+
+A hunt hit is taken only when the 88 zero bits of the header (row 0 columns 168 to 255, at line positions 200 to 287 of the frame) follow it. For a candidate at offset ``o`` they are lanes ``o+200`` to ``o+287`` of the same pair, so the test needs no further word and costs no frame. A candidate qualifies when at most 22 of the 88 bits read as 1 in its polarity, that is LLR below zero for a normal hit and above zero for an inverted one. A zero LLR reads as 0 in either polarity, as in the slip test.
+
+The candidates are the first hit of each group of 32 offsets (``32g`` to ``32g+31``), and the hunt takes the lowest one that qualifies. When none does, the pair gives no hit, and the hunt goes on with the next pair exactly as after a pair without a hit. One candidate per group loses nothing at ``T = 24``: the alignment word has an aperiodic sidelobe of 10, so two windows less than 32 offsets apart overlap by at least 97 bits and cannot both be within 24 of the word when one of them holds it.
+
+Without the qualification, a pattern in the payload is taken, missed in PRESYNC one frame later, and the true word of the frame in between is passed over. A qualified hunt takes the first true alignment word it sees in full, so with ``n_lock`` of 2 the lock comes at most one frame and a word after that word, as on a payload without patterns.
+
+In hardware the qualification rides on the pick. The hard decisions of the pair for both polarities come from the LLR delay line, which holds the pair at stage 4, and cover lanes 200 to 1438. Group ``g`` reads its own fixed window of 119 lanes (``32g+200`` to ``32g+318``) in the polarity of its first hit, so no selector is needed. In stage 5 each group masks the window to the 88 lanes from its first hit on, with a decode of the five-bit index, counts the ones and compares the count with 22. The 36 counters of 119 masked bits are the main new cost, and the pick alone synthesizes to about 27,000 cells. Stage 6 takes the lowest qualified group through a one-hot AND-OR tree. The state machine moves from stage 5 to stage 6, so the LLR delay line grows by one word (5,760 flops), the results at the recorded offset and of the slip test wait one more stage, and the latency grows by one cycle. The state machine itself is unchanged: its hunt input is the qualified hit. Every pair's candidates are qualified whatever the state, so the hunt that resumes after a loss sees qualified results from its first pair on.
+
+We looked at the parity test of the slip path for this and did not take it. Its limit cannot serve both ends of the error range, and a pattern that starts a codeword is followed by three true codewords and passes at any limit (the top-level align-like tests plant exactly that). The zero bits separate the two cases at every error rate we specify. With the checks and the bits taken as independent:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Hard-decision error rate
+     - Zero bits read as 1, true word (mean of 88)
+     - True word refused (above 22)
+     - Failing checks of codewords 1 to 3, true word (mean of 96)
+     - True word refused by a parity limit of 32
+   * - 1e-2
+     - 0.9
+     - 5e-26
+     - 14.0
+     - 1e-6
+   * - 2e-2
+     - 1.8
+     - 2e-19
+     - 24.0
+     - 2.6%
+   * - 5e-2
+     - 4.4
+     - 4e-11
+     - 40.0
+     - 94%
+
+Over scrambled payload a wrong offset reads 44 of the 88 bits as 1 on average and passes with probability 1.4e-6, while a parity limit of 32 passes 0.07% and the slip test's 48 passes 54%.
 
 Lock state machine
 ~~~~~~~~~~~~~~~~~~
 
-``bfec_framer_lock`` takes one step per valid pair at stage 5. In PRESYNC and LOCK it counts pairs in an 8-bit word counter, and the pair after word 255 is the one that carries the expected alignment word. The hit count (PRESYNC) and the miss count (LOCK) share one 3-bit register.
+``bfec_framer_lock`` takes one step per valid pair at stage 6. In PRESYNC and LOCK it counts pairs in an 8-bit word counter, and the pair after word 255 is the one that carries the expected alignment word. The hit count (PRESYNC) and the miss count (LOCK) share one 3-bit register.
 
 .. list-table::
    :header-rows: 1
@@ -125,7 +168,7 @@ Lock state machine
      - Test on the pair
      - Result
    * - HUNT
-     - any hit at any offset
+     - the lowest-offset hit, qualified
      - offset and polarity recorded at word 0, then LOCK at once if ``n_lock`` is 0 or 1, else PRESYNC with one hit
    * - PRESYNC
      - expected word, hit of the recorded polarity
@@ -194,7 +237,39 @@ The synchronous reset clears the valid shift registers, the state machine, the e
 Size and timing
 ~~~~~~~~~~~~~~~
 
-We synthesized the framer alone at the ASAP7 slow corner with RVT cells and the 2.083 ns clock, with 40% of the period given to each port. It came to 79,037 registers and 578,533 cells (0.074 square millimetres), and the clock was met on the synthesis layout estimate. The worst path runs from the pair-valid bit of stage 5 through the state machine's choice of offset into the coarse selector of the LLRs, whose select and enable lines fan out to about 5,900 flops. Synthesis traded the spare time for area, and it estimated a build for speed at about 750 ps to spare. No layout has been run.
+We synthesize at the ASAP7 slow corner with RVT cells and the 2.083 ns clock, with 40% of the period given to each port, and read the synthesis layout estimate. Synthesis trades spare time for area, so the slack it reports is what is left after that trade, not the margin of the logic. A build of the whole framer needs about 4.4 GB, and while larger jobs held the machine we timed it in parts, each with its inputs taken from registers as in the framer:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Cells
+     - Worst path
+     - Slack (ps)
+   * - correlator, segment counts with an enable
+     - 343,323
+     - window register to ``seg_count_r``
+     - 8
+   * - correlator, segment counts loading every cycle
+     - 293,813
+     - window register to ``seg_count_r``
+     - 204
+   * - pick with the qualification
+     - about 27,000
+     - ``first_inv_r`` through a group's count to ``qualified_r``
+     - 252
+   * - framer with the correlator replaced by a register stub
+     - 297,603
+     - ``pair_valid_r[6]`` through the state machine's offset to ``u_shift.mid_r``
+     - 41
+   * - the same
+     - 
+     - ``u_lock.offset_r`` to ``u_slip.u_shift.mid_r``
+     - 46
+
+The correlator's path was the worst of the framer (66 ps in the last whole build). The segment counts now load every cycle, which removes the enable multiplexer from 27,648 flops and a level from the path, and synthesis keeps about 50,000 fewer cells. The qualification adds no path under 100 ps.
+
+The two coarse selectors remain under 100 ps. Their select lines fan out to about 5,900 and 1,800 flops, and the buffer trees take most of the period. We tried a one-hot coarse select kept in a register (43 ps, and 30% more area in the framer without its correlator) and an LLR select taken from the state register alone (2 ps, because synthesis spent the time it freed on area), and kept neither. Registered copies of the select for slices of the lanes would cut the fan-out, if synthesis keeps them apart. No layout has been run, and the whole framer has not been synthesized since these changes.
 
 .. list-table::
    :header-rows: 1
@@ -205,12 +280,12 @@ We synthesized the framer alone at the ASAP7 slow corner with RVT cells and the 
      - 7,776
    * - segment counts (1,152 x 4 x 6), hit vectors, thresholds
      - 29,968
-   * - pick
-     - 339
+   * - pick, with the qualification
+     - 593
    * - slip test
-     - 3,561
+     - 3,563
    * - LLR delay line and the pair
-     - 28,800
+     - 34,560
    * - LLR alignment, coarse stage
      - 5,920
    * - output
@@ -218,16 +293,14 @@ We synthesized the framer alone at the ASAP7 slow corner with RVT cells and the 
    * - state machine, configuration, valid bits
      - 63
    * - total
-     - 82,204
-
-Synthesis keeps 79,037 of them. Almost all of the difference is in the segment counts, of which it keeps 24,483 bits.
+     - 88,220
 
 Verification
 ~~~~~~~~~~~~
 
-The bench in ``dv/units/framer`` has its own frame generator and reference framer in C (``framer_tb.c``, over DPI). The generator builds every frame from random information bits, the header of the specification and inner parity computed from the definition of the check matrix, maps bits to LLRs with random magnitudes (1 to 15 for a 0, 1 to 16 for a 1) and a set hard-decision error rate, and applies impairments by line position: polarity slips, wrong-sign bursts, negated runs, erasures (all-zero LLRs), an exact number of errors in one alignment word, and an exact number of failing checks in codewords 1 to 3. It also places alignment words and their inverses in the payload of every frame where a test asks for them. The reference framer computes the mismatches at every offset by brute force and steps the rules of the specification on every pair.
+The bench in ``dv/units/framer`` has its own frame generator and reference framer in C (``framer_tb.c``, over DPI). The generator builds every frame from random information bits, the header of the specification (zero bits included) and inner parity computed from the definition of the check matrix, maps bits to LLRs with random magnitudes (1 to 15 for a 0, 1 to 16 for a 1) and a set hard-decision error rate, and applies impairments by line position: polarity slips, wrong-sign bursts, negated runs, erasures (all-zero LLRs), an exact number of errors in one alignment word, an exact number of failing checks in codewords 1 to 3, and an exact number of ones among the zero bits of the header. It also places alignment words and their inverses in the payload of every frame where a test asks for them, inside a codeword or at its start. The reference framer computes the mismatches at every offset by brute force, qualifies the lowest-offset hit on the zero bits, and steps the rules of the specification on every pair.
 
-Every cycle the bench compares the design with the reference. In the slot of each pair, seven cycles after its second word, it checks ``o_valid``, the tag, all 1,152 LLRs of a released word, ``o_eos``, the three events, ``o_locked`` and ``o_inverted``. Outside the slots it checks that nothing is asserted and that the two levels hold. At the end of each run the reference itself is checked against the channel it was given. Every released frame must start on the true frame grid with the true polarity, except where the rules allow otherwise (thresholds of 64 and 127, the runs at 48 and 49 failing checks, the random runs), and the counts of locks, losses, slips and misses, the lock and loss positions and the lock and relock times must match what the rules give for the scenario. The lock state machine also carries the properties of the proof below, bound into it in simulation.
+Every cycle the bench compares the design with the reference. In the slot of each pair, eight cycles after its second word, it checks ``o_valid``, the tag, all 1,152 LLRs of a released word, ``o_eos``, the three events, ``o_locked`` and ``o_inverted``. Outside the slots it checks that nothing is asserted and that the two levels hold. At the end of each run the reference itself is checked against the channel it was given. Every released frame must start on the true frame grid with the true polarity, except where the rules allow otherwise (thresholds of 64 and 127, the runs at 48 and 49 failing checks, the random runs), and the counts of locks, losses, slips and misses, the lock and loss positions and the lock and relock times must match what the rules give for the scenario. The lock state machine also carries the properties of the proof below, bound into it in simulation.
 
 .. list-table::
    :header-rows: 1
@@ -248,17 +321,17 @@ Every cycle the bench compares the design with the reference. In the slot of eac
      - a slip held to the end, a slip with a slip-back three frames later, a slip and slip-back inside one frame (anywhere and at multiples of 32 lanes), a slip on a frame boundary, a slip back from an inverted lock, 48 against 49 failing checks under a negated alignment word, and a negated alignment word over erased codewords 1 to 3, the last two in both polarities
      - 1, 2, 0, 0, 1, 1 and 2 slips as the rules give, 48 is a miss and 49 a slip, erased codewords make a miss
    * - ``test-framer-burst``
-     - wrong-sign bursts over one alignment word and over all of codeword 0, a negated alignment word in three frames running, bursts over four alignment words running
-     - no slip; lock held with one, one and three misses; loss at the fourth and relock
+     - wrong-sign bursts over one alignment word and over all of codeword 0, a negated alignment word in three frames running, bursts over four alignment words running, a burst over codeword 0 of the first frame that the hunt meets
+     - no slip; lock held with one, one and three misses; loss at the fourth and relock; lock at the pair the rules give, three frames after the burst
    * - ``test-framer-los``
      - four and six frames of all-zero LLRs, and three frames (fewer than ``n_loss``)
      - loss at the fourth missing alignment word, no word released while unlocked, relock; lock held through the short loss
    * - ``test-framer-fake``
-     - one to three alignment words or inverses per frame in the payload, 6 runs
-     - lock on the true word every time, held with no miss
+     - one to three alignment words or inverses per frame in the payload, 6 runs, 2 runs with the patterns at the start of a codeword, and one with a pattern ahead of the true word in the same input word of every frame, the stream starting just after an alignment word
+     - lock on the true word within three frames every time, held with no miss
    * - ``test-framer-limits``
-     - ``fr_thresh`` 0, 24 (errors 24, 25, and 104 normal and slipped), 64 on all-zero LLRs, 127; ``n_lock`` 0, 1, 3, 7; ``n_loss`` 0, 1, 2, 7 with ``n_loss - 1`` misses held, a hit, then ``n_loss`` misses
-     - every boundary at its place: lock at the exact pair, loss at the exact pair
+     - ``fr_thresh`` 0, 24 (errors 24, 25, and 104 normal and slipped), 64 on all-zero LLRs, 127 with the true word at offset 0; ``n_lock`` 0, 1, 3, 7; ``n_loss`` 0, 1, 2, 7 with ``n_loss - 1`` misses held, a hit, then ``n_loss`` misses; 22 and 23 zero bits read as 1, in both polarities; a pattern ahead of the true word in the same pair
+     - every boundary at its place: lock at the exact pair, loss at the exact pair, 22 taken and 23 refused, the true word taken past the refused pattern
    * - ``test-framer-random``
      - 16 runs with random threshold (12 to 32), ``n_lock``, ``n_loss``, error rate up to 5e-2, gaps, polarity, payload patterns and 1 to 6 impairments, random initial flop state
      - the design equals the reference on every slot
@@ -278,6 +351,8 @@ PDR proves all of them unbounded, at a frame of four words with a 3-bit offset a
 Limits
 ~~~~~~
 
-- Alignment-like patterns in the payload can delay the lock. The hunt takes a pattern, PRESYNC misses it a frame later, and the hunt resumes after that word, so the true word of the frame in between is passed over. With one to three patterns in every frame the bench measured locks after up to 4.8 frames. Scrambled payload makes such patterns rare (below 1e-7 per frame at ``T = 24``), and a pattern that repeats at one place every frame is taken for the alignment word, which is why the payload is scrambled with a counter-derived seed.
+- A wrong-sign burst over all of codeword 0 of the frame that the hunt meets inverts the zero bits with the word, so the hunt takes an inverted candidate. PRESYNC misses it a frame later, that word is not hunted again, and the lock comes three frames after the burst instead of one. A test of codewords 1 to 3 at the hunt offset would refuse the candidate, but it needs a second slip aligner and four stages, or a PRESYNC rule that restarts on the other polarity, and we have not built either. ``test-framer-burst`` holds the case.
+- A payload pattern that copies the alignment word and the 88 zero bits at their distance (216 bits) passes the qualification, and one that repeats at one place every frame is taken for the alignment word. Scrambled payload makes both negligible, which is why the payload is scrambled with a counter-derived seed.
+- The zero bits of the header are part of the synchronization pattern. A later use of those columns needs a new qualification.
 - The correlator runs on every pair, although only HUNT needs more than the recorded offset. Holding its input register outside HUNT would save most of its switching power, but the hunt would then need the check at the recorded offset from a separate count and a few pairs of warning before it resumes. This is not done.
 - The slip test has little margin at 5e-2 (see above).

@@ -52,6 +52,7 @@ Each figure names the make target that measured it. The accuracy figures come fr
 | Post-FEC BER at pre-FEC BER 1.0e-2, over 2 x 10^8 payload bits | below 1e-6 | no bit in error | `make perf MODEL_JOBS=2` |
 | Unflagged frames that differ from the payload, over the BER sweeps | zero | zero in about 18,000 frames | `make perf MODEL_JOBS=2` |
 | Framer lock time from any lane and phase | within three frames | 1.01 to 1.89 frames, 12 starts | `make test-framer-lock` |
+| Framer lock time with alignment-word patterns in the payload | within three frames | 1.19 to 2.00 frames, 9 runs | `make test-framer-fake` |
 | Lock held at pre-FEC BER 5e-2 | 1,000 frames | 1,003 frames, no miss, at a measured 5.03e-2 | `make test-framer-hold` |
 | Staircase pass length | at most 250 cycles | 231 cycles, 250 with six replay stripes | `make test-window-storm` |
 | 100% input valid, tready high | no frame lost | 108 of 108 frames out | `make test-top-full-rate TOP_LONG_FRAMES=110` |
@@ -68,7 +69,7 @@ Synthesis, layout and equivalence results are in `doc/implementation.rst`. Every
 - `test-top-circulant-burst` fails: inverting exactly the 32 scattered bits of one information circulant gives another inner codeword, so its bits are marked reliable and the veto blocks their correction. The frame is flagged, never passed wrong. No contiguous burst produces this pattern.
 - The burst rule marks codewords by runs of saturated LLRs, so it relies on the input scale that the interface sets (a noise-free bit at +-12). At that scale it marks 0.15% of codewords at pre-FEC BER 1e-2 and 0.10% at 5e-3 under AWGN, and every codeword touched by a saturated burst of 10 or more LLRs. At 14 and 16 steps per unit amplitude the share at 1e-2 grows to 7.7% and 46% (`make test-model-burst`). A wrong-sign burst that is not saturated is marked only where a codeword fails 20 or more checks.
 - The framer's slip test reads the parity of three codewords. At pre-FEC BER 5e-2 a burst over the alignment word is taken for a slip about 4% of the time, by estimate, and about 6% of real slips are missed at the first word.
-- Payload that imitates the alignment word at several positions in every frame delayed lock to 4.8 frames in `make test-framer-fake`. Scrambled client data makes this rare.
+- A wrong-sign burst over all of codeword 0 of the first frame that the framer's hunt meets also inverts the zero bits of the header, so the hunt takes an inverted candidate and the lock comes three frames after the burst (`make test-framer-burst`).
 - The pre-FEC BER window is counted in frames at the handoff, so its inner corrections are exactly those of its frames, but staircase flips and outer corrections are added when they happen, up to about six frames later. Those of a window's last frames count in the next window.
 - `make synth` of the whole block has not been run: the units add up to about 5.8 million cells, and the window alone needed 14.5 GiB of the machine's 24 GB. The units are synthesized one at a time instead.
 - `bfec_tx`, `bfec_handoff`, `bfec_framer`, `bfec_ldpc_dec` and `bfec_sc_window` (0.3 to 2.8 million cells each) have not been laid out. Of these only the inner decoder can be built at a reduced size, or as modules that synthesize alone (`doc/arch/ldpc.rst`). Their placement estimates leave 1 to 71 ps of slack, and with an ideal clock the window's commit-to-queue path misses by 645 ps, so that path is the timing risk. The inner decoder's minimum tree, which missed by 278 ps with an ideal clock, now spans two register stages. The whole decoder has not been synthesized since that change.
