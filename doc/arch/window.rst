@@ -92,6 +92,8 @@ For even ``j`` the first half decodes sets ``j-2`` and ``j`` and the second ``j-
 
 Stripe ``q`` of a lane is stream codes ``16q .. 16q+15``. It is stripe ``q mod 32`` of its set, or a replayed stripe for ``q >= 64``. Its last code issues at ``e(q) = 3q + 3 + floor(q/5)``.
 
+The issue of each decoder is a register. The schedule computes it one cycle ahead from the pass state it will have in the issue cycle (start, ``τ``, parity, valid sets, replay list), so the store's read address starts at a flop and the issue cycles stay as above. The one input taken a cycle early is the stale map of the retiring set, which decides the valid bit of a replayed code. A replayed code therefore issues only if it was marked stale by the end of the cycle before its issue. This changes nothing in practice, because no delta reaches set ``j-3`` after ``τ = 128`` (see Replays), and the list itself is taken at ``τ = 190``.
+
 Pipeline timing
 ~~~~~~~~~~~~~~~
 
@@ -149,15 +151,56 @@ The commit order within a cycle is first-half codes before second-half codes, th
 Delta queues
 ^^^^^^^^^^^^
 
-Each of the 32 syndrome banks has a queue of four entries (slot, entry, 33-bit value). At the end of every cycle the oldest entry is XORed into the store. Then the deltas decided in the cycle before are added in this order: own delta of lane 0, own delta of lane 1, then the crossing targets of the bank in the order of their first delta among all candidates of that decision (deltas ordered by decoder, then by position). A delta whose target already has an entry, other than the one just written, is XORed into it, otherwise it takes a new entry at the tail. All deltas for one code therefore share one entry and one write.
+Each of the 32 syndrome banks has a queue of four entries (slot, entry, 33-bit value). At the end of every cycle the oldest entry is XORed into the store. Then the deltas decided in the cycle before are added. A bank has five queue inputs per decision, taken in this order:
 
-Refusal, evaluated at each decision ``c``:
+- input 0, the own delta of lane 0 whose code is in the bank,
+- input 1, the own delta of lane 1 whose code is in the bank,
+- inputs 2 to 4, the crossing targets of the bank in the order of their first delta among all candidates of the decision (deltas ordered by decoder, then by position). An input carries the XOR of the committed deltas for its target.
 
-- ``room(b) = 4 - n(b) - a(b)``, where ``n(b)`` is the number of entries in bank ``b`` at the start of ``c`` and ``a(b)`` the number of queue inputs that the commits of decision ``c-1`` add to bank ``b`` at the end of ``c``: one per committing own delta and one per distinct crossing target of the committing decodes, counted before any merge with entries already queued,
+The result is defined as if the inputs were taken one after another. An input whose target already has an entry, after the head has left, is XORed into it. Otherwise it takes a new entry at the tail, unless an earlier input of the same decision already took one for that target. All deltas for one code therefore share one entry and one write. A queue holds at most one entry per target.
+
+Commit stages
+^^^^^^^^^^^^^
+
+The decisions and the queue update run in four stages. ``c`` is the decision cycle of the codes issued at ``c - 21``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - ``c - 2``
+     - decoder results and reliability in, crossing targets and their slots
+   * - ``c - 1``
+     - leaders of equal targets, group per bank, the counts ``x`` and ``u``, delta values, tracker read, own-input selection per bank and lane
+   * - ``c``
+     - room, refusal, stale rule, commit, marks for the tracker, the count ``a(b)`` for decision ``c + 1``
+   * - ``c + 1``
+     - queue inputs from the registered commit bits, merge into the queue, queue registers written at the end of the cycle
+   * - ``c + 2``
+     - earliest store write of a delta of decision ``c``
+
+Cycle ``c + 1`` has no serial step. Each input is valid when one of its registered candidate deltas committed. An own input takes its slot, entry and value from registers written at ``c``, so only a one-hot AND-OR with the commit bits is left. A crossing input is the XOR of the values of its committed member deltas. The merge then compares, all at once:
+
+- every input with every entry left after the head,
+- every input with every earlier input of the same bank.
+
+An input is new when it hits no entry and no earlier input has its target. Its entry is the number of entries left after the head plus the number of new inputs before it (a prefix count over at most four inputs). An entry that is kept takes the XOR of every input that hits it, and a new entry takes the XOR of its input and every later input with the same target. This gives exactly the queue that the one-after-another rule gives, so no register stage is added between the decision and the queue, the timing table above is unchanged, and the reference model needs no change. The merge of cycle ``c + 1`` is about 20 logic levels deep against 50 for the serial form.
+
+Refusal
+^^^^^^^
+
+Refusal is evaluated at each decision ``c``:
+
+- ``room(b) = 4 - n(b) - a(b)``, where ``n(b)`` is the number of entries in bank ``b`` at the start of ``c`` and ``a(b)`` the number of queue inputs that the commits of decision ``c - 1`` add to bank ``b`` at the end of ``c``: one per committing own delta and one per distinct crossing target of the committing decodes, counted before any merge with entries already queued,
 - for candidate ``d`` in decoder order, ``x(d, b)`` is the number of distinct crossing targets in bank ``b`` among the crossing deltas of candidates ``0 .. d``, and ``u(d, b)`` is ``x(d, b)`` plus the number of candidates among ``0 .. d`` whose own delta is in bank ``b``,
 - candidate ``d`` is refused when some bank ``b`` that receives one of its deltas has ``u(d, b) > room(b)`` or ``x(d, b) > 3``.
 
-Stale and refused candidates of decision ``c`` count in its ``x`` and ``u``, but a candidate of ``c-1`` that did not commit adds nothing to ``a(b)``. No bank takes more than three crossing targets from one decision. A refused decode is refused whole and counted, and a decode that is both stale and refused counts only as stale. Taking the candidates in order means that the first candidate of a cycle always fits a bank with four free entries. An unordered rule (refuse every candidate touching a full bank) was tried first and let two decodes of one cycle, with three crossing targets in one bank, refuse each other in every pass.
+Stale and refused candidates of decision ``c`` count in its ``x`` and ``u``, but a candidate of ``c - 1`` that did not commit adds nothing to ``a(b)``. No bank takes more than three crossing targets from one decision. A refused decode is refused whole and counted, and a decode that is both stale and refused counts only as stale. Taking the candidates in order means that the first candidate of a cycle always fits a bank with four free entries. An unordered rule (refuse every candidate touching a full bank) was tried first and let two decodes of one cycle, with three crossing targets in one bank, refuse each other in every pass.
+
+The rule is conservative. It ignores the two heads that leave at the ends of ``c`` and ``c + 1`` and any merge with a queued entry, so a queue never holds more than ``n(b) + a(b) + u`` entries after the update of ``c + 1``, which is at most four. A refused decode leaves no trace: it sets no mark in the tracker, adds nothing to ``a(b)``, has no valid queue input and flips no bit, because the flip masks, the marks and the queue inputs all take the same commit bit. Its code keeps its syndrome and is decoded again in the next pass that holds its set.
+
+The decision of ``c`` reads the queue as it stands at the start of ``c``, written at the end of ``c - 1``. Reset clears the queue valid bits, the registered commit bits and ``a(b)`` in the same cycle, so a pass cut by reset leaves no queue input behind. It also clears the store's valid flags and the block indices restart at 0, so nothing of the cut pass is read again.
 
 Replays
 ~~~~~~~
@@ -215,6 +258,14 @@ The tracker's properties are concurrent assertions in the RTL:
 - every flip write goes to the tile read in the cycle before, and no macro takes two accesses in a cycle (``a_flip_on_read_tile``, ``a_one_access``).
 
 ``make formal-window`` proves the lost-update freedom of a delta queue with SymbiYosys (``abc pdr``, unbounded): with four target codes and the room condition that the commit stage guarantees, the store plus the pending entries always equals the XOR of every delta pushed, each target has at most one entry, and the queue never overflows. Values are restricted to one bit, which stands for all 33 because the queue never looks at them. The same harness runs in the simulator with random deltas (``test-window-dqprops``).
+
+A second proof covers the commit stages. The harness holds ``bfec_sc_win_commit``, ``bfec_sc_win_track`` and ``bfec_sc_win_dq`` at a small size (two banks, two decoders of one code each, set by module parameters whose defaults are the full size) and a model of the syndrome store for one code chosen freely at the start (``anyconst``), which stands for every code. Issues and decoder results are free inputs, limited to what the schedule can produce: one code per decoder and cycle, the two lanes on different sets. The delay from issue to the first commit stage is cut to a few cycles, which the tracker does not depend on. It proves:
+
+- no accepted commit overflows a queue,
+- the chosen code's stored syndrome plus its queued entry and its queue input in flight always equals the XOR of every delta accepted for it, so nothing is lost or applied twice,
+- a code with a delta still queued, or decided in the cycle before, never commits.
+
+Each property is written once as an immediate assertion for the proof and once as concurrent SVA in ``dv/formal/window/commit_sva.sv``, which is bound into the window and runs in every window bench case. The proof is unbounded if it closes, otherwise its depth is given here.
 
 Verification
 ~~~~~~~~~~~~
