@@ -102,3 +102,18 @@ The plan was reviewed against the requirements before any RTL was written, by re
      - serious
      - A start is sent as 0101 and accepted with at most three mismatches, which no contiguous inversion of a zero field produces.
      - ``test-handoff-start``, ``test-top-start-field-burst``
+   * - W1
+     - The commit stages and delta queues were restructured. A code read while a crossing delta for it is queued but decided before the code was in flight (``(j-1, 25)`` read at τ = 107, its delta decided at 105 behind three entries of bank 25 and written at 109) was not shown to be stale by the plan or its proof.
+     - serious
+     - The plan states the tracker's three checks (queued at the read, marks, the decision's own compare). The proof and the bound SVA check the stale rule itself: a committing decode read every delta accepted before it.
+     - ``make formal-window`` (``a_commit_reads_current``), ``a_sva_commit_reads_current`` in every window bench case
+   * - W2
+     - A refused code of the retiring set ``j-3`` is never decoded again and is not replayed, although the plan said it would be decoded in the next pass.
+     - minor
+     - No design change. A refusal needs four entries in one bank's queue and inputs, which is rare at the operating point, it is counted in ``o_ev_refused``, and the outer code takes the residual errors. The plan now says so.
+     - ``test-window-pressure`` (refusals counted, refused bits corrected in a later pass where one exists)
+   * - W3
+     - A one-cycle reset in mid-pass clears the queues and commit bits, but a decode in the first two commit stages could still commit garbage in the first cycles after reset.
+     - minor
+     - The valid and candidate bits of the first two commit stages and the marks are reset. The plan lists every piece of control state that reset clears.
+     - ``make formal-window`` (reset is a free input), ``test-window-reset``

@@ -148,6 +148,14 @@ A delta is decided at the commit decision ``g`` of the decode that makes it and 
 
 The commit order within a cycle is first-half codes before second-half codes, then decoder index. Only ``τ = 123``, the decision of the codes issued at ``τ = 102``, holds both halves. For example, ``(j, 511)`` and ``(j-1, 0)`` share bit ``B(j-1)[0][511]`` and are decided together there for even ``j``: ``(j, 511)`` commits first and stales ``(j-1, 0)``. Within one half no decode can stale another of the same cycle, because the sets of a half share no block.
 
+The tracker keeps one stale bit per code of the four sets. Every delta with ``g < c`` and ``w >= r`` is caught by one of three checks:
+
+- at the read ``r`` the bit is cleared and then set if the code has an entry in its queue, which covers every delta decided up to ``r - 2`` and not yet written,
+- the crossing deltas of each decision set the bits of their targets one cycle later (the marks), which covers the decisions from ``r - 1`` to ``c - 2``,
+- the decision reads the bit at ``c - 1`` and also compares the code with the marks of decision ``c - 1`` and with the crossing deltas of the earlier commits of its own cycle.
+
+Own deltas set no mark. A code is issued again only in a later pass or, once stale, as a replay, and by then its own delta has been written.
+
 Delta queues
 ^^^^^^^^^^^^
 
@@ -198,9 +206,18 @@ Refusal is evaluated at each decision ``c``:
 
 Stale and refused candidates of decision ``c`` count in its ``x`` and ``u``, but a candidate of ``c - 1`` that did not commit adds nothing to ``a(b)``. No bank takes more than three crossing targets from one decision. A refused decode is refused whole and counted, and a decode that is both stale and refused counts only as stale. Taking the candidates in order means that the first candidate of a cycle always fits a bank with four free entries. An unordered rule (refuse every candidate touching a full bank) was tried first and let two decodes of one cycle, with three crossing targets in one bank, refuse each other in every pass.
 
-The rule is conservative. It ignores the two heads that leave at the ends of ``c`` and ``c + 1`` and any merge with a queued entry, so a queue never holds more than ``n(b) + a(b) + u`` entries after the update of ``c + 1``, which is at most four. A refused decode leaves no trace: it sets no mark in the tracker, adds nothing to ``a(b)``, has no valid queue input and flips no bit, because the flip masks, the marks and the queue inputs all take the same commit bit. Its code keeps its syndrome and is decoded again in the next pass that holds its set.
+The rule is conservative. It ignores the two heads that leave at the ends of ``c`` and ``c + 1`` and any merge with a queued entry, so a queue never holds more than ``n(b) + a(b) + u`` entries after the update of ``c + 1``, which is at most four. A refused decode leaves no trace: it sets no mark in the tracker, adds nothing to ``a(b)``, has no valid queue input and flips no bit, because the flip masks, the marks and the queue inputs all take the same commit bit. Its code keeps its syndrome and is decoded again in the next pass that holds its set. Set ``j-3`` has no such pass, and its refused codes are not replayed, because the replay list takes only stale codes. Their bits leave uncorrected unless the crossing codes fix them, and the loss shows only in ``o_ev_refused``. A refusal needs a bank whose queue and in-flight inputs already hold four entries, which at the operating point is rare, and the outer code takes the residual errors.
 
-The decision of ``c`` reads the queue as it stands at the start of ``c``, written at the end of ``c - 1``. Reset clears the queue valid bits, the registered commit bits and ``a(b)`` in the same cycle, so a pass cut by reset leaves no queue input behind. It also clears the store's valid flags and the block indices restart at 0, so nothing of the cut pass is read again.
+The decision of ``c`` reads the queue as it stands at the start of ``c``, written at the end of ``c - 1``. A reset of one cycle is enough to cut a pass cleanly. It clears the control state of every step between issue and store:
+
+- the issue registers, the pass state and the replay list of the schedule,
+- the decoder valid pipeline and the syndrome store's read valid bits,
+- the stripe events of the records, so no feed leaves them until a new pass reaches ``τ = 19``,
+- the valid and candidate bits of the first two commit stages, the registered commit bits, the marks and ``a(b)``,
+- the tracker's stale bits and the queue valid bits,
+- the store's valid flags, while the block indices restart at 0.
+
+A decode in flight at reset therefore never commits, and no delta or flip of the cut pass reaches a slot that the new stream reuses.
 
 Replays
 ~~~~~~~
@@ -259,11 +276,14 @@ The tracker's properties are concurrent assertions in the RTL:
 
 ``make formal-window`` proves the lost-update freedom of a delta queue with SymbiYosys (``abc pdr``, unbounded): with four target codes and the room condition that the commit stage guarantees, the store plus the pending entries always equals the XOR of every delta pushed, each target has at most one entry, and the queue never overflows. Values are restricted to one bit, which stands for all 33 because the queue never looks at them. The same harness runs in the simulator with random deltas (``test-window-dqprops``).
 
-A second proof covers the commit stages. The harness holds ``bfec_sc_win_commit``, ``bfec_sc_win_track`` and ``bfec_sc_win_dq`` at a small size (two banks, two decoders of one code each, set by module parameters whose defaults are the full size) and a model of the syndrome store for one code chosen freely at the start (``anyconst``), which stands for every code. Issues and decoder results are free inputs, limited to what the schedule can produce: one code per decoder and cycle, the two lanes on different sets. The delay from issue to the first commit stage is cut to a few cycles, which the tracker does not depend on. It proves:
+A second proof covers the commit stages. The harness holds ``bfec_sc_win_commit``, ``bfec_sc_win_track`` and ``bfec_sc_win_dq`` at a small size (two banks, two decoders of one code each, set by module parameters whose defaults are the full size) and a model of the syndrome store for one code chosen freely at the start (``anyconst``), which stands for every code. Issues and decoder results are free inputs, limited to what the schedule can produce: one code per decoder and cycle, the two lanes on different sets. The delay from issue to the first commit stage is cut to a few cycles, which the tracker does not depend on. A code is issued again only once the decision of its previous decode is a cycle old, as in the schedule. It proves:
 
 - no accepted commit overflows a queue,
 - the chosen code's stored syndrome plus its queued entry and its queue input in flight always equals the XOR of every delta accepted for it, so nothing is lost or applied twice,
+- a committing decode of the chosen code read a syndrome that held every delta accepted before its decision, which is the stale rule itself,
 - a code with a delta still queued, or decided in the cycle before, never commits.
+
+Reset is a free input after the first cycle, so the proof also covers a reset of one cycle in the middle of traffic.
 
 Each property is written once as an immediate assertion for the proof and once as concurrent SVA in ``dv/formal/window/commit_sva.sv``, which is bound into the window and runs in every window bench case. The proof is unbounded if it closes, otherwise its depth is given here.
 
