@@ -115,7 +115,7 @@ Pipeline timing
    * - commit decision ``c``
      - ``t + 21``
    * - queue update with the deltas of decision ``c``
-     - end of ``c + 1``
+     - end of ``c + 2``
    * - data-plane read of stripe ``q``
      - ``e(q+2) + 15``
    * - data-plane write of stripe ``q``
@@ -144,13 +144,13 @@ The own delta is the syndrome the decode read, which equals the XOR of ``h(p)`` 
 Stale rule
 ^^^^^^^^^^
 
-A delta is decided at the commit decision ``g`` of the decode that makes it and written at the cycle ``w`` in which its queue entry is written (``w >= g + 2``). A decode of code ``X`` read at ``r`` and decided at ``c`` is stale when some delta for ``X`` has ``g < c`` and ``w >= r``, or has ``g = c`` and comes from a decode earlier in the commit order. A stale decode commits nothing and is counted as stale, whatever its result.
+A delta is decided at the commit decision ``g`` of the decode that makes it and written at the cycle ``w`` in which its queue entry is written (``w >= g + 3``). A decode of code ``X`` read at ``r`` and decided at ``c`` is stale when some delta for ``X`` has ``g < c`` and ``w >= r``, or has ``g = c`` and comes from a decode earlier in the commit order. A stale decode commits nothing and is counted as stale, whatever its result.
 
 The commit order within a cycle is first-half codes before second-half codes, then decoder index. Only ``τ = 123``, the decision of the codes issued at ``τ = 102``, holds both halves. For example, ``(j, 511)`` and ``(j-1, 0)`` share bit ``B(j-1)[0][511]`` and are decided together there for even ``j``: ``(j, 511)`` commits first and stales ``(j-1, 0)``. Within one half no decode can stale another of the same cycle, because the sets of a half share no block.
 
 The tracker keeps one stale bit per code of the four sets. Every delta with ``g < c`` and ``w >= r`` is caught by one of three checks:
 
-- at the read ``r`` the bit is cleared and then set if the code has an entry in its queue, which covers every delta decided up to ``r - 2`` and not yet written,
+- at the read ``r`` the bit is cleared and then set if the code has an entry in its queue or in the queue's input stage, which covers every delta decided up to ``r - 2`` and not yet written,
 - the crossing deltas of each decision set the bits of their targets one cycle later (the marks), which covers the decisions from ``r - 1`` to ``c - 2``,
 - the decision reads the bit at ``c - 1`` and also compares the code with the marks of decision ``c - 1`` and with the crossing deltas of the earlier commits of its own cycle.
 
@@ -159,7 +159,7 @@ Own deltas set no mark. A code is issued again only in a later pass or, once sta
 Delta queues
 ^^^^^^^^^^^^
 
-Each of the 32 syndrome banks has a queue of four entries (slot, entry, 33-bit value). At the end of every cycle the oldest entry is XORed into the store. Then the deltas decided in the cycle before are added. A bank has five queue inputs per decision, taken in this order:
+Each of the 32 syndrome banks has a queue of four entries (slot, entry, 33-bit value). At the end of every cycle the oldest entry is XORed into the store. Then the deltas decided two cycles before are added. A bank has five queue inputs per decision, taken in this order:
 
 - input 0, the own delta of lane 0 whose code is in the bank,
 - input 1, the own delta of lane 1 whose code is in the bank,
@@ -170,7 +170,7 @@ The result is defined as if the inputs were taken one after another. An input wh
 Commit stages
 ^^^^^^^^^^^^^
 
-The decisions and the queue update run in four stages. ``c`` is the decision cycle of the codes issued at ``c - 21``.
+The decisions and the queue update run in five stages. ``c`` is the decision cycle of the codes issued at ``c - 21``.
 
 .. list-table::
    :header-rows: 1
@@ -182,39 +182,43 @@ The decisions and the queue update run in four stages. ``c`` is the decision cyc
    * - ``c - 1``
      - leaders of equal targets, group per bank, the counts ``x`` and ``u``, delta values, tracker read, own-input selection per bank and lane
    * - ``c``
-     - room, refusal, stale rule, commit, marks for the tracker, the count ``a(b)`` for decision ``c + 1``
+     - room, refusal, stale rule, commit, marks for the tracker, the count ``a(b)`` of queue inputs per bank
    * - ``c + 1``
-     - queue inputs from the registered commit bits, merge into the queue, queue registers written at the end of the cycle
+     - queue inputs from the registered commit bits, written into the queue's input stage at the end of the cycle
    * - ``c + 2``
+     - merge of the input stage into the queue, queue registers written at the end of the cycle
+   * - ``c + 3``
      - earliest store write of a delta of decision ``c``
 
-Cycle ``c + 1`` has no serial step. Each input is valid when one of its registered candidate deltas committed. An own input takes its slot, entry and value from registers written at ``c``, so only a one-hot AND-OR with the commit bits is left. A crossing input is the XOR of the values of its committed member deltas. The merge then compares, all at once:
+An own input takes its slot, entry and value from registers written at ``c``, so only a one-hot AND-OR with the commit bits is left. A crossing input is the XOR of the values of its committed member deltas. The merge then compares, all at once:
 
 - every input with every entry left after the head,
 - every input with every earlier input of the same bank.
 
-An input is new when it hits no entry and no earlier input has its target. Its entry is the number of entries left after the head plus the number of new inputs before it (a prefix count over at most four inputs). An entry that is kept takes the XOR of every input that hits it, and a new entry takes the XOR of its input and every later input with the same target. This gives exactly the queue that the one-after-another rule gives, so no register stage is added between the decision and the queue, the timing table above is unchanged, and the reference model needs no change. The merge of cycle ``c + 1`` is about 20 logic levels deep against 50 for the serial form.
+An input is new when it hits no entry and no earlier input has its target. Its entry is the number of entries left after the head plus the number of new inputs before it (a prefix count over at most four inputs). An entry that is kept takes the XOR of every input that hits it, and a new entry takes the XOR of its input and every later input with the same target. This gives exactly the queue that the one-after-another rule gives.
+
+The input stage at ``c + 1`` was added because synthesis of the commit stages and the queues alone, each at the slow corner with its ports budgeted at 40% of the clock, showed that the two halves do not fit one cycle. The queue inputs leave the commit stages about 1,140 ps after the clock on the layout estimate, and the merge needs about 1,350 ps from its inputs. The stage moves the queue update one cycle later than before, which the room, the tracker and the reference model follow.
 
 Refusal
 ^^^^^^^
 
-Refusal is evaluated at each decision ``c``:
+Refusal is evaluated at each decision ``c``. ``a(b, g)`` is the number of queue inputs that the commits of decision ``g`` give bank ``b``: one per committing own delta and one per distinct crossing target of the committing decodes, counted before any merge with entries already queued. The inputs of ``c`` merge at the end of ``c + 2``, after those of ``c - 2`` (end of ``c``) and ``c - 1`` (end of ``c + 1``), and a head leaves at the end of each of these cycles when the queue holds one. With ``n(b)`` the number of entries at the start of ``c`` and ``dec(v) = max(v - 1, 0)``:
 
-- ``room(b) = 4 - n(b) - a(b)``, where ``n(b)`` is the number of entries in bank ``b`` at the start of ``c`` and ``a(b)`` the number of queue inputs that the commits of decision ``c - 1`` add to bank ``b`` at the end of ``c``: one per committing own delta and one per distinct crossing target of the committing decodes, counted before any merge with entries already queued,
+- ``room(b) = 4 - dec(dec(dec(n(b)) + a(b, c-2)) + a(b, c-1))``,
 - for candidate ``d`` in decoder order, ``x(d, b)`` is the number of distinct crossing targets in bank ``b`` among the crossing deltas of candidates ``0 .. d``, and ``u(d, b)`` is ``x(d, b)`` plus the number of candidates among ``0 .. d`` whose own delta is in bank ``b``,
 - candidate ``d`` is refused when some bank ``b`` that receives one of its deltas has ``u(d, b) > room(b)`` or ``x(d, b) > 3``.
 
-Stale and refused candidates of decision ``c`` count in its ``x`` and ``u``, but a candidate of ``c - 1`` that did not commit adds nothing to ``a(b)``. No bank takes more than three crossing targets from one decision. A refused decode is refused whole and counted, and a decode that is both stale and refused counts only as stale. Taking the candidates in order means that the first candidate of a cycle always fits a bank with four free entries. An unordered rule (refuse every candidate touching a full bank) was tried first and let two decodes of one cycle, with three crossing targets in one bank, refuse each other in every pass.
+Stale and refused candidates of decision ``c`` count in its ``x`` and ``u``, but a candidate of ``c - 1`` or ``c - 2`` that did not commit adds nothing to ``a``. No bank takes more than three crossing targets from one decision. A refused decode is refused whole and counted, and a decode that is both stale and refused counts only as stale. Taking the candidates in order means that the first candidate of a cycle always fits a bank with four free entries. An unordered rule (refuse every candidate touching a full bank) was tried first and let two decodes of one cycle, with three crossing targets in one bank, refuse each other in every pass.
 
-The rule is conservative. It ignores the two heads that leave at the ends of ``c`` and ``c + 1`` and any merge with a queued entry, so a queue never holds more than ``n(b) + a(b) + u`` entries after the update of ``c + 1``, which is at most four. A refused decode leaves no trace: it sets no mark in the tracker, adds nothing to ``a(b)``, has no valid queue input and flips no bit, because the flip masks, the marks and the queue inputs all take the same commit bit. Its code keeps its syndrome and is decoded again in the next pass that holds its set. Set ``j-3`` has no such pass, and its refused codes are not replayed, because the replay list takes only stale codes. Their bits leave uncorrected unless the crossing codes fix them, and the loss shows only in ``o_ev_refused``. A refusal needs a bank whose queue and in-flight inputs already hold four entries, which at the operating point is rare, and the outer code takes the residual errors.
+The room follows the queue exactly as long as every input takes a new entry, and it is conservative when an input merges with a queued entry, so a queue never holds more than four entries after any update. An earlier form that ignored the heads leaving (``4 - n - a(c-2) - a(c-1)``) refused 50 of the 512 decodes of a one-row burst, whose deltas all meet in one bank. A refused decode leaves no trace: it sets no mark in the tracker, adds nothing to ``a(b)``, has no valid queue input and flips no bit, because the flip masks, the marks and the queue inputs all take the same commit bit. Its code keeps its syndrome and is decoded again in the next pass that holds its set. Set ``j-3`` has no such pass, and its refused codes are not replayed, because the replay list takes only stale codes. Their bits leave uncorrected unless the crossing codes fix them, and the loss shows only in ``o_ev_refused``. A refusal needs a bank whose queue and in-flight inputs already hold four entries, which at the operating point is rare, and the outer code takes the residual errors.
 
 The decision of ``c`` reads the queue as it stands at the start of ``c``, written at the end of ``c - 1``. A reset of one cycle is enough to cut a pass cleanly. It clears the control state of every step between issue and store:
 
 - the issue registers, the pass state and the replay list of the schedule,
 - the decoder valid pipeline and the syndrome store's read valid bits,
 - the stripe events of the records, so no feed leaves them until a new pass reaches ``τ = 19``,
-- the valid and candidate bits of the first two commit stages, the registered commit bits, the marks and ``a(b)``,
-- the tracker's stale bits and the queue valid bits,
+- the valid and candidate bits of the first two commit stages, the registered commit bits, the marks and both ``a`` counts,
+- the tracker's stale bits, the valid bits of the queue's input stage and of its entries,
 - the store's valid flags, while the block indices restart at 0.
 
 A decode in flight at reset therefore never commits, and no delta or flip of the cut pass reaches a slot that the new stream reuses.
@@ -229,7 +233,7 @@ The replay list holds the stale codes of set ``j-3`` decided before ``τ = 190``
 Pass length
 ~~~~~~~~~~~
 
-A pass is busy up to ``τ = e(q_last) + 26``, where ``q_last`` is 63 or the last replay stripe: the last decision is at ``e + 21``, its queue entries are written by ``e + 26`` and the last data write is at ``e(q_last + 2) + 16``. Without replays a pass takes 231 cycles. Six replay stripes bring it to 250.
+A pass is busy up to ``τ = e(q_last) + 26``, where ``q_last`` is 63 or the last replay stripe: the last decision is at ``e + 21`` and the last data write is at ``e(q_last + 2) + 16``. The queue entries of the last decision are written by ``e + 27``, one cycle after the pass ends and at most ``τ = 250``, before the drain reads the first syndromes of set ``j-4`` at ``τ = 252`` and long before the next pass. Without replays a pass takes 231 cycles. Six replay stripes bring it to 250.
 
 Drain
 ~~~~~
@@ -281,7 +285,7 @@ A second proof covers the commit stages. The harness holds ``bfec_sc_win_commit`
 - no accepted commit overflows a queue,
 - the chosen code's stored syndrome plus its queued entry and its queue input in flight always equals the XOR of every delta accepted for it, so nothing is lost or applied twice,
 - a committing decode of the chosen code read a syndrome that held every delta accepted before its decision, which is the stale rule itself,
-- a code with a delta still queued, or decided in the cycle before, never commits.
+- a code with a delta still queued, in the queue's input stage or decided in the cycle before, never commits.
 
 Reset is a free input after the first cycle, so the proof also covers a reset of one cycle in the middle of traffic.
 
