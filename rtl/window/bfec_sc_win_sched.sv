@@ -35,9 +35,29 @@ module bfec_sc_win_sched
   logic [PASS_SETS-1:0] set_valid_r;
   logic [TAU_W-1:0] end_tau_r;
   logic end_known_r;
+  logic busy_nxt;
+  logic [TAU_W-1:0] tau_nxt;
+  logic jpar_nxt;
+  logic [PASS_SETS-1:0] set_valid_nxt;
 
   logic retiring_second;  // the retiring set j-3 is decoded in the second half
   assign retiring_second = !jpar_r && set_valid_r[0];
+
+  always_comb begin
+    busy_nxt = busy_r;
+    tau_nxt = tau_r;
+    jpar_nxt = jpar_r;
+    set_valid_nxt = set_valid_r;
+    if (i_start) begin
+      busy_nxt = 1'b1;
+      tau_nxt = '0;
+      jpar_nxt = i_jpar;
+      set_valid_nxt = i_set_valid;
+    end else if (busy_r) begin
+      tau_nxt = tau_r + 1'b1;
+      if (end_known_r && tau_r == end_tau_r) busy_nxt = 1'b0;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -45,14 +65,11 @@ module bfec_sc_win_sched
       tau_r <= '0;
       jpar_r <= 1'b0;
       set_valid_r <= '0;
-    end else if (i_start) begin
-      busy_r <= 1'b1;
-      tau_r <= '0;
-      jpar_r <= i_jpar;
-      set_valid_r <= i_set_valid;
-    end else if (busy_r) begin
-      tau_r <= tau_r + 1'b1;
-      if (end_known_r && tau_r == end_tau_r) busy_r <= 1'b0;
+    end else begin
+      busy_r <= busy_nxt;
+      tau_r <= tau_nxt;
+      jpar_r <= jpar_nxt;
+      set_valid_r <= set_valid_nxt;
     end
   end
 
@@ -105,17 +122,34 @@ module bfec_sc_win_sched
       && tau_r <= TAU_W'(REPLAY_SNAPSHOT + REPLAY_STRIPES + TILES);
   assign count_stripe = TILE_W'(tau_r - TAU_W'(REPLAY_SNAPSHOT + REPLAY_STRIPES + 1));
 
+  logic [(1<<LIST_W)-1:0][TILE_W-1:0] list_nxt;
+  logic [LIST_W-1:0] list_len_nxt;
+
+  always_comb begin
+    list_nxt = list_r;
+    list_len_nxt = list_len_r;
+    if (!i_rst_n || i_start) begin
+      list_len_nxt = '0;
+    end else if (picking && any_pending) begin
+      list_nxt[list_len_r] = first_pending;
+      list_len_nxt = list_len_r + 1'b1;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin
-      pending_r  <= '0;
-      list_len_r <= '0;
+      pending_r <= '0;
     end else if (busy_r && tau_r == TAU_W'(REPLAY_SNAPSHOT)) begin
       for (int s = 0; s < TILES; s++) pending_r[s] <= retiring_second && |stale_map_r[s];
     end else if (picking && any_pending) begin
       pending_r[first_pending] <= 1'b0;
-      list_r[list_len_r] <= first_pending;
-      list_len_r <= list_len_r + 1'b1;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    list_r <= list_nxt;
+    if (!i_rst_n) list_len_r <= '0;
+    else list_len_r <= list_len_nxt;
   end
 
   // Stripes left in the pending set after the pick are never replayed.
@@ -141,8 +175,12 @@ module bfec_sc_win_sched
   assign o_unreplayed = unreplayed_r != '0;
 
   // ISSUE
+  // The issue is registered and computed from the pass state of the next cycle, so the
+  // syndrome read address leaves a flop. A replayed code's valid bit uses the stale map one
+  // cycle early; the retiring set takes no delta after the first half, so it no longer moves.
+  issue_t [DEC_LANES-1:0][LANE_CODES-1:0] issue_nxt;
   logic [K_W-1:0] k_base;
-  assign k_base = K_W'(tau_r) * K_W'(LANE_CODES);
+  assign k_base = K_W'(tau_nxt) * K_W'(LANE_CODES);
 
   always_comb begin
     for (int l = 0; l < DEC_LANES; l++) begin
@@ -153,18 +191,23 @@ module bfec_sc_win_sched
         k = k_base + K_W'(m);
         replay_k = k - K_W'(REPLAY_FIRST_K);
         u = LIST_W'(replay_k >> Y_W);
-        o_issue[l][m] = '0;
-        if (busy_r && k < K_W'(STREAM_CODES)) begin
-          o_issue[l][m].ofs   = {1'(l), k[CODE_W] ^ !jpar_r};
-          o_issue[l][m].code  = k[CODE_W-1:0];
-          o_issue[l][m].valid = set_valid_r[{1'(l), k[CODE_W]^!jpar_r}];
-        end else if (busy_r && l == 0 && (replay_k >> Y_W) < K_W'(list_len_r)) begin
-          o_issue[l][m].ofs   = '0;
-          o_issue[l][m].code  = {list_r[u], replay_k[Y_W-1:0]};
-          o_issue[l][m].valid = stale_map_r[list_r[u]][replay_k[Y_W-1:0]];
+        issue_nxt[l][m] = '0;
+        if (busy_nxt && k < K_W'(STREAM_CODES)) begin
+          issue_nxt[l][m].ofs   = {1'(l), k[CODE_W] ^ !jpar_nxt};
+          issue_nxt[l][m].code  = k[CODE_W-1:0];
+          issue_nxt[l][m].valid = set_valid_nxt[{1'(l), k[CODE_W]^!jpar_nxt}];
+        end else if (busy_nxt && l == 0 && (replay_k >> Y_W) < K_W'(list_len_nxt)) begin
+          issue_nxt[l][m].ofs   = '0;
+          issue_nxt[l][m].code  = {list_nxt[u], replay_k[Y_W-1:0]};
+          issue_nxt[l][m].valid = stale_map_r[list_nxt[u]][replay_k[Y_W-1:0]];
         end
       end
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) o_issue <= '0;
+    else o_issue <= issue_nxt;
   end
 
   // STRIPE EVENTS
