@@ -8,6 +8,7 @@
 #define MAX_CROSS_TARGETS 3     /* per bank and decision */
 #define QUEUE_ROOM 16           /* room past the depth, so an overflow is seen, never hidden */
 #define LATENCY 21              /* syndrome read to commit decision */
+#define QUEUE_DELAY 2           /* decision to the end of the cycle that merges its deltas */
 #define LIST_CYCLE 190          /* replay list taken */
 #define REPLAY_FIRST_STRIPE 64
 #define REPLAY_LAST_STRIPE 69
@@ -52,11 +53,11 @@ typedef struct {
     bfec_window_t *win;
     long pass;
     queue_t queue[BANKS];
-    delta_t decided[2][10 * 4];  /* deltas decided in the last two cycles */
-    int decided_count[2];
+    delta_t decided[QUEUE_DELAY + 1][10 * 4];  /* deltas of the decisions not yet merged */
+    int decided_count[QUEUE_DELAY + 1];
     int pending[TARGET_SETS][BFEC_ROWS];
     int last_write[TARGET_SETS][BFEC_ROWS];
-    int prev_inputs[BANKS];  /* queue inputs of the commits of the last decision */
+    int inputs[QUEUE_DELAY + 1][BANKS];  /* queue inputs of the commits of each decision in flight */
     decode_t decodes[MAX_DECODES];
     int decode_count;
     int by_cycle[MAX_CYCLES][10];
@@ -215,8 +216,17 @@ static void decide(int tau)
     int target_count = 0;
 
     /* refusal: candidates in decoder order, running counts per bank */
-    for (int b = 0; b < BANKS; b++)
-        room[b] = QUEUE_DEPTH - ps.queue[b].count - ps.prev_inputs[b];
+    /* Room when this decision's inputs merge: a head leaves at the end of each cycle until then,
+     * and the inputs of the decisions in flight merge first as new entries. */
+    for (int b = 0; b < BANKS; b++) {
+        int held = ps.queue[b].count;
+        for (int k = QUEUE_DELAY; k >= 1; k--) {
+            held = held > 0 ? held - 1 : 0;
+            held += tau >= k ? ps.inputs[(tau - k) % (QUEUE_DELAY + 1)][b] : 0;
+        }
+        held = held > 0 ? held - 1 : 0;
+        room[b] = QUEUE_DEPTH - held;
+    }
     memset(own, 0, sizeof(own));
     memset(cross, 0, sizeof(cross));
     for (int i = 0; i < count; i++) {
@@ -305,16 +315,17 @@ static void decide(int tau)
             commits[k] = commits[k - 1];
             commits[k - 1] = t;
         }
-    int slot = tau & 1;
+    int slot = tau % (QUEUE_DELAY + 1);
+    int *inputs = ps.inputs[slot];
     ps.decided_count[slot] = 0;
-    memset(ps.prev_inputs, 0, sizeof(ps.prev_inputs));
+    memset(inputs, 0, sizeof(ps.inputs[slot]));
     for (int i = 0; i < commit_count; i++) {
         const decode_t *d = &ps.decodes[commits[i]];
         delta_t *x = &ps.decided[slot][ps.decided_count[slot]++];
         x->set = d->set;
         x->code = d->code;
         x->value = d->syn;
-        ps.prev_inputs[d->code % BANKS]++;
+        inputs[d->code % BANKS]++;
     }
     for (int e = 0; e < target_count; e++) {
         int hit = 0;
@@ -329,11 +340,11 @@ static void decide(int tau)
                 hit = 1;
             }
         }
-        ps.prev_inputs[targets[e].code % BANKS] += hit;
+        inputs[targets[e].code % BANKS] += hit;
     }
 }
 
-/* END OF CYCLE: queue heads to the store, then the deltas decided a cycle earlier */
+/* END OF CYCLE: queue heads to the store, then the deltas decided QUEUE_DELAY cycles earlier */
 
 static void end_of_cycle(int tau)
 {
@@ -354,9 +365,9 @@ static void end_of_cycle(int tau)
         q->count--;
     }
 
-    int slot = (tau - 1) & 1;
-    if (tau < 1)
+    if (tau < QUEUE_DELAY)
         return;
+    int slot = (tau - QUEUE_DELAY) % (QUEUE_DELAY + 1);
     for (int i = 0; i < ps.decided_count[slot]; i++) {
         const delta_t *x = &ps.decided[slot][i];
         queue_t *q = &ps.queue[x->code % BANKS];
@@ -416,7 +427,9 @@ void bfec_window_pass_exact(bfec_window_t *win, long j)
         decide(tau);
         end_of_cycle(tau);
 
-        int busy = tau <= last_issue + LATENCY + 1 || ps.decided_count[0] || ps.decided_count[1];
+        int busy = tau <= last_issue + LATENCY + QUEUE_DELAY;
+        for (int k = 0; k <= QUEUE_DELAY; k++)
+            busy |= ps.decided_count[k] != 0;
         for (int b = 0; b < BANKS && !busy; b++)
             busy = ps.queue[b].count > 0;
         if (!busy)

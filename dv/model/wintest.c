@@ -130,17 +130,22 @@ static void test_veto(void)
 /* Pass 6 decodes set 6 on lane 1 in its first half, and set 7, which takes the crossing deltas of
  * these row codes, is not decoded before pass 7. The bits left wrong after pass 6 are therefore
  * exactly those of the refused decodes. Every crossing target is in bank 7 of set 7, and the own
- * deltas go to other banks:
- *   decision 61, rows 200..204: n 0, a 0, room 4, x 1..5, so rows 203 and 204 are refused (x > 3)
- *   decision 62, rows 205, 206: n 0, a 3, room 1, so row 206 is refused (u 2)
- *   decision 63, row 210: n 3, a 1, room 0, so it is refused
- *   decision 64, row 215: n 3, a 0 because row 210 did not commit, room 1, so it commits */
+ * deltas go to other banks. The inputs of a decision merge two cycles after it, and the room is
+ * what is left then: the n entries now, each losing its head at the end of a cycle, with the inputs
+ * of the two decisions in flight (a2 from c-2, then a1 from c-1) merged as new entries:
+ *   decision 61, rows 200..204: n 0, a2 0, a1 0, room 4, x 1..5, so rows 203 and 204 are refused
+ *   decision 62, rows 205..207: n 0, a2 0, a1 3, room 2, so row 207 is refused (u 3)
+ *   decision 63, rows 210, 211: n 0, a2 3, a1 2, room 1, so row 211 is refused (u 2)
+ *   decision 64, rows 215, 216: n 3, a2 2, a1 1, room 1, so row 216 is refused (u 2)
+ * Pass 7 decodes the refused rows again in its first half, where rooms of 4, 3, 3 and 3 take them
+ * all. */
 static void test_ordered_refusal(void)
 {
     static const int error[][3] = {
         /* row, column, refused in pass 6 */
         {200, 7, 0},   {201, 39, 0},  {202, 71, 0},  {203, 103, 1}, {204, 135, 1},
-        {205, 167, 0}, {206, 199, 1}, {210, 231, 1}, {215, 263, 0},
+        {205, 167, 0}, {206, 199, 0}, {207, 295, 1}, {210, 231, 0}, {211, 327, 1},
+        {215, 263, 0}, {216, 359, 1},
     };
     const int errors = sizeof(error) / sizeof(error[0]);
 
@@ -159,8 +164,8 @@ static void test_ordered_refusal(void)
 
     printf("ordered refusal, pass 6: flips %lld, refused %lld, stale %lld\n", win.count.flips,
            win.count.refused, win.count.stale);
-    CHECK(win.count.refused == 4, "pass 6: %lld refused, expected 4", win.count.refused);
-    CHECK(win.count.flips == 5, "pass 6: %lld flips, expected 5", win.count.flips);
+    CHECK(win.count.refused == 5, "pass 6: %lld refused, expected 5", win.count.refused);
+    CHECK(win.count.flips == 7, "pass 6: %lld flips, expected 7", win.count.flips);
     CHECK(win.count.stale == 0 && win.count.overflow == 0, "pass 6: %lld stale, %lld overflows",
           win.count.stale, win.count.overflow);
     for (int e = 0; e < errors; e++) {
@@ -176,7 +181,7 @@ static void test_ordered_refusal(void)
     bfec_window_flush(&win);
     CHECK(residual == 0 && win.count.flips == errors, "ordered refusal: %ld wrong bits left, %lld flips",
           residual, win.count.flips);
-    CHECK(win.count.refused == 4, "%lld refused over the whole run, expected 4", win.count.refused);
+    CHECK(win.count.refused == 5, "%lld refused over the whole run, expected 5", win.count.refused);
 }
 
 int main(void)

@@ -38,16 +38,21 @@ module dq_props
 
   // STIMULUS LIMITS
   // Targets stay among four codes and values use bit 0 only: the queue moves every bit of a
-  // value the same way and never looks at it, so one bit stands for all 33. The commit
-  // stages never add more entries than the queue has room for after this cycle's write,
+  // value the same way and never looks at it, so one bit stands for all 33. Inputs pass the
+  // queue's input stage and merge a cycle later. The commit stages never add more entries
+  // than the queue has room for then, after the staged inputs merge and two heads leave,
   // which is the condition assumed here.
-  logic [  $clog2(INPUTS+1)-1:0] pushes;
+  logic [$clog2(INPUTS+1)-1:0] pushes;
   logic [$clog2(DQ_DEPTH+1)-1:0] left;
+
+  logic [$clog2(DQ_DEPTH+INPUTS+1)-1:0] staged;
 
   always_comb begin
     pushes = '0;
     for (int i = 0; i < INPUTS; i++) pushes += i_push[i].valid;
-    left = count[0] == '0 ? '0 : count[0] - 1'b1;
+    staged = count[0] == '0 ? '0 : count[0] - 1'b1;
+    for (int i = 0; i < INPUTS; i++) staged += u_dq.in_r[0][i].valid;
+    left = staged == '0 ? '0 : ($bits(left))'(staged - 1'b1);
   end
 
   always @(posedge i_clk) begin
@@ -55,7 +60,7 @@ module dq_props
       assume (i_push[i].slot[SLOT_W-1:1] == '0 && i_push[i].entry[ENTRY_W-1:1] == '0);
       assume (i_push[i].value[SYN_W-1:1] == '0);
     end
-    assume (32'(pushes) + 32'(left) <= DQ_DEPTH);
+    if (i_rst_n) assume (32'(pushes) + 32'(left) <= DQ_DEPTH);
   end
 
   // REFERENCE: the store behind the queue and the XOR of every delta ever pushed
@@ -96,6 +101,10 @@ module dq_props
           pending[t] ^= u_dq.q_r[0][d].value;
           holders++;
         end
+      end
+      for (int i = 0; i < INPUTS; i++) begin
+        if (u_dq.in_r[0][i].valid && target_of(u_dq.in_r[0][i].slot, u_dq.in_r[0][i].entry) == t)
+          pending[t] ^= u_dq.in_r[0][i].value;
       end
       agree[t] = (store_r[t] ^ pending[t]) == shadow_r[t];
       unique_entry[t] = holders <= 1;

@@ -446,36 +446,33 @@ module tb_window;
     return $sformatf("pass %0d code (%0d, %0d)", key >> 16, (key >> 10) % 64, key % 1024);
   endfunction
 
-  // Outcomes derived by hand from the refusal rule, room = 4 - n - a in bank 7.
+  // Outcomes derived by hand from the refusal rule in bank 7. A decision's inputs merge two
+  // cycles after it, so the room is 4 less what the n queued entries and the inputs a2 and a1
+  // of the two decisions in flight leave then, one head leaving at the end of each cycle.
   task automatic pressure_expect();
     // Pass 4, set 4 on lane 1 of the first half.
     // issue cycle 27: room 4, own delta and three crossing targets fill it exactly
     pressure_want[pressure_key(4, 4, 135)] = OUT_COMMIT;
-    // issue cycle 28: n 0, a 4, room 0; code 141 only touches banks 8 and 13
+    // issue cycle 28: n 0, a2 0, a1 4, room 1; code 141 only touches banks 8 and 13
     pressure_want[pressure_key(4, 4, 140)] = OUT_REFUSED;
     pressure_want[pressure_key(4, 4, 141)] = OUT_COMMIT;
-    // issue cycle 29: n 4, room 0
+    // issue cycle 29: n 0, a2 4, a1 0, room 2 against three targets
     pressure_want[pressure_key(4, 4, 145)] = OUT_REFUSED;
-    // issue cycle 30: n 3, room 1, taken by code 150 before code 151
+    // issue cycle 30: n 4, a2 0, a1 0, room 3
     pressure_want[pressure_key(4, 4, 150)] = OUT_COMMIT;
-    pressure_want[pressure_key(4, 4, 151)] = OUT_REFUSED;
-    // issue cycle 31: n 2, a 1, room 1
+    pressure_want[pressure_key(4, 4, 151)] = OUT_COMMIT;
+    // issue cycle 31: n 3, a2 0, a1 2, room 2
     pressure_want[pressure_key(4, 4, 155)] = OUT_COMMIT;
-    pressure_want[pressure_key(4, 4, 156)] = OUT_REFUSED;
+    pressure_want[pressure_key(4, 4, 156)] = OUT_COMMIT;
     // issue cycle 40: empty queue, but code 201 brings the crossing targets to four
     pressure_want[pressure_key(4, 4, 200)] = OUT_COMMIT;
     pressure_want[pressure_key(4, 4, 201)] = OUT_REFUSED;
 
-    // Pass 5 decodes set 4 at the same cycles. Code 145 meets room 2 and is refused again,
-    // so the column codes of set 5 correct its three bits in the second half.
+    // Pass 5 decodes set 4 at the same cycles: code 140 meets room 4, code 145 n 0, a2 0,
+    // a1 2 and room 3, code 201 an empty queue.
     pressure_want[pressure_key(5, 4, 140)] = OUT_COMMIT;
-    pressure_want[pressure_key(5, 4, 145)] = OUT_REFUSED;
-    pressure_want[pressure_key(5, 4, 151)] = OUT_COMMIT;
-    pressure_want[pressure_key(5, 4, 156)] = OUT_COMMIT;
+    pressure_want[pressure_key(5, 4, 145)] = OUT_COMMIT;
     pressure_want[pressure_key(5, 4, 201)] = OUT_COMMIT;
-    pressure_want[pressure_key(5, 5, 167)] = OUT_COMMIT;
-    pressure_want[pressure_key(5, 5, 199)] = OUT_COMMIT;
-    pressure_want[pressure_key(5, 5, 231)] = OUT_COMMIT;
   endtask
 
   // Outcome of every candidate at its commit decision.
