@@ -671,6 +671,19 @@ module tb_window;
         check_stale_min = 1'b1;
         stale_min = 2;
       end
+      "staged": begin
+        // (4, 420) flips B(3)[25][420] at decision 105 of pass 4, and (3, 25) reads that error
+        // at 107 while the crossing delta waits in the queue's input stage, so (3, 25) must be
+        // stale. Blockers keep (3, 25) from correcting the bit in pass 3.
+        nblocks = 8;
+        for (int unsigned b = 0; b < nblocks; b++) make_block(b, b == 0, 1'b0);
+        inject(3, 25, 420);
+        row_blockers(3, 25, 130);
+        check_flips = 1'b1;
+        flips_expected = 4;
+        check_stale_min = 1'b1;
+        stale_min = 1;
+      end
       "tiles": begin
         // Tile (0, 31) of B(3) is written by stripe 31 of set 4 (bit B(3)[2][500], code
         // (4, 500)) and then by stripe 0 of set 3 (bit B(3)[9][505], code (3, 9)).

@@ -2,8 +2,8 @@
 WINDOW_BUILD := $(BUILD)/window
 WINDOW_TB_SO := $(WINDOW_BUILD)/libtb_window.so
 WINDOW_FILES := -f $(MACRO_F) -f rtl/common.f -f rtl/bch/bch.f -f rtl/window/window.f \
-  dv/units/window/tb_window.sv
-WINDOW_CASES := clean correct fullrate stall veto burst shared tiles storm streams gaps reset pressure
+  dv/formal/window/commit_sva.sv dv/units/window/tb_window.sv
+WINDOW_CASES := clean correct fullrate stall veto burst shared staged tiles storm streams gaps reset pressure
 
 $(WINDOW_TB_SO): dv/units/window/tb_window.c $(MODEL_SO) $(MODEL_HDR)
 	@mkdir -p $(WINDOW_BUILD)
@@ -33,6 +33,7 @@ $(eval $(call window_test,streams,10))
 $(eval $(call window_test,gaps,11))
 $(eval $(call window_test,reset,12,$(call sim_random_state,12,bfec_sc_window)))
 $(eval $(call window_test,pressure,13))
+$(eval $(call window_test,staged,14))
 
 # The proof harness of the delta queue, run in the simulator with random deltas.
 DQ_PROPS_FILES := rtl/common/bfec_pkg.sv rtl/common/bfec_gf_pkg.sv rtl/window/bfec_sc_win_pkg.sv \
@@ -44,8 +45,12 @@ test-window-dqprops:
 TEST_TARGETS += test-window-dqprops
 
 # FORMAL
-# Unbounded proof (property-directed reachability) of the delta queue's lost-update freedom.
+# Unbounded proof (property-directed reachability) of the delta queue's lost-update freedom, and
+# the commit stages with tracker and queues at a small size, bounded at 8 cycles from reset
+# because property-directed reachability did not close on them. The prove task of commit.sby is
+# kept for longer runs outside CI.
 .PHONY: formal-window
 formal-window:
 	@mkdir -p $(WINDOW_BUILD)
 	sby -f dv/formal/window/window.sby -d $(WINDOW_BUILD)/formal prove
+	sby -f dv/formal/window/commit.sby -d $(WINDOW_BUILD)/formal_commit bmc
