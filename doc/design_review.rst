@@ -106,7 +106,7 @@ The plan was reviewed against the requirements before any RTL was written, by re
      - The commit stages and delta queues were restructured. A code read while a crossing delta for it is queued but decided before the code was in flight (``(j-1, 25)`` read at τ = 107, its delta decided at 105 behind three entries of bank 25 and written at 109) was not shown to be stale by the plan or its proof.
      - serious
      - The plan states the tracker's three checks (queued at the read, marks, the decision's own compare). The proof and the bound SVA check the stale rule itself: a committing decode read every delta accepted before it.
-     - ``make formal-window`` (``a_commit_reads_current``), ``a_sva_commit_reads_current`` in every window bench case
+     - ``test-window-staged`` (the case with the input stage), ``a_sva_commit_reads_current`` in every window bench case, ``make formal-window`` (``a_commit_reads_current``, bounded at 8 cycles, which does not reach this case)
    * - W2
      - A refused code of the retiring set ``j-3`` is never decoded again and is not replayed, although the plan said it would be decoded in the next pass.
      - minor
@@ -117,3 +117,8 @@ The plan was reviewed against the requirements before any RTL was written, by re
      - minor
      - The valid and candidate bits of the first two commit stages and the marks are reset. The plan lists every piece of control state that reset clears.
      - ``make formal-window`` (reset is a free input), ``test-window-reset``
+   * - W4
+     - Synthesis of the commit stages and queues alone showed that the queue inputs (about 1,030 ps) and the parallel merge (about 1,350 ps) do not fit one cycle, so the reviewed plan could not close timing.
+     - serious
+     - A queue input stage after the decision. The room counts the inputs of the two decisions in flight and the heads that leave, and the tracker queries the input stage at the read. A first room form that ignored the heads refused 50 of the 512 decodes of a one-row burst. This change was made after the review and has not had a second reading.
+     - ``test-window-burst`` (no refusal), ``test-window-pressure`` and ``test-model-window`` (hand-worked refusals), ``make formal-window``

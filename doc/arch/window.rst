@@ -278,7 +278,7 @@ The tracker's properties are concurrent assertions in the RTL:
 - a queue never overflows and keeps its entries contiguous (``a_no_overflow``, ``a_contiguous``),
 - every flip write goes to the tile read in the cycle before, and no macro takes two accesses in a cycle (``a_flip_on_read_tile``, ``a_one_access``).
 
-``make formal-window`` proves the lost-update freedom of a delta queue with SymbiYosys (``abc pdr``, unbounded): with four target codes and the room condition that the commit stage guarantees, the store plus the pending entries always equals the XOR of every delta pushed, each target has at most one entry, and the queue never overflows. Values are restricted to one bit, which stands for all 33 because the queue never looks at them. The same harness runs in the simulator with random deltas (``test-window-dqprops``).
+``make formal-window`` proves the lost-update freedom of a delta queue with SymbiYosys (``abc pdr``, unbounded): with four target codes and the room condition that the commit stage guarantees, the store plus the entries pending in the queue and its input stage always equals the XOR of every delta pushed, each target has at most one entry, and the queue never overflows. Values are restricted to one bit, which stands for all 33 because the queue never looks at them. The same harness runs in the simulator with random deltas (``test-window-dqprops``).
 
 A second proof covers the commit stages. The harness holds ``bfec_sc_win_commit``, ``bfec_sc_win_track`` and ``bfec_sc_win_dq`` at a small size (two banks, two decoders of one code each, set by module parameters whose defaults are the full size) and a model of the syndrome store for one code chosen freely at the start (``anyconst``), which stands for every code. Issues and decoder results are free inputs, limited to what the schedule can produce: one code per decoder and cycle, the two lanes on different sets. The delay from issue to the first commit stage is cut to a few cycles, which the tracker does not depend on. A code is issued again only once the decision of its previous decode is a cycle old, as in the schedule. It proves:
 
@@ -287,9 +287,11 @@ A second proof covers the commit stages. The harness holds ``bfec_sc_win_commit`
 - a committing decode of the chosen code read a syndrome that held every delta accepted before its decision, which is the stale rule itself,
 - a code with a delta still queued, in the queue's input stage or decided in the cycle before, never commits.
 
-Reset is a free input after the first cycle, so the proof also covers a reset of one cycle in the middle of traffic.
+Reset is a free input after the first cycle, so the proof also covers a reset of one cycle in the middle of traffic. The six slots are fixed to 0 to 5, which loses nothing because slots are only compared.
 
-Each property is written once as an immediate assertion for the proof and once as concurrent SVA in ``dv/formal/window/commit_sva.sv``, which is bound into the window and runs in every window bench case. The proof is unbounded if it closes, otherwise its depth is given here.
+``make formal-window`` runs this proof bounded at 8 cycles from reset (``smtbmc`` with yices, about 2.5 minutes). Property-directed reachability (the ``prove`` task of ``commit.sby``, kept for longer runs) did not close within 40 minutes, and a depth of 9 took more than 8 minutes. Eight cycles take the decision of the first issues through the input stage and the merge to the store. They do not reach a read that meets a delta in the input stage, which needs 10, so ``test-window-staged`` covers that case in simulation, nor a decision against a queue already full.
+
+Each property is written once as an immediate assertion for the proof and once as concurrent SVA in ``dv/formal/window/commit_sva.sv`` (``a_sva_no_overflow``, ``a_sva_no_lost_update``, ``a_sva_commit_reads_current``, ``a_sva_commit_not_queued``). It is bound into the window and runs in every window bench case, with a reference that keeps, per code, the XOR of accepted deltas not yet written and the cycle of its last write. Two mutants applied to a copy were caught: dropping one input's XOR into a queued entry (``test-window-burst``) and leaving the input stage out of the read query (``test-window-staged``, which the other window cases and the bounded proof miss).
 
 Verification
 ~~~~~~~~~~~~
@@ -325,6 +327,8 @@ The bench ``dv/units/window/tb_window.sv`` builds blocks with the reference mode
      - the same stream with and without 30 % input gaps: identical events and drains
    * - ``pressure``
      - row codes of set 4 whose crossing deltas all go to bank 7 of set 5, decided in consecutive cycles: the queue reaches four entries, every decode of passes 4 and 5 commits or is refused as worked out by hand from the room rule, and the refused bits are corrected in pass 5
+   * - ``staged``
+     - ``(3, 25)`` read at τ = 107 of pass 4 while the crossing delta of ``(4, 420)``, decided at 105, waits in the queue's input stage: it is stale and the shared bit is flipped once
 
 Results
 ~~~~~~~
@@ -390,3 +394,31 @@ Each module was synthesized alone at the slow corner with RVT cells, a 2,083 ps 
      - 1
 
 The top level adds the 12-stage syndrome delay beside the decoders (3,960 flops) and the index and launch state.
+
+After the input stage was added, the commit stages and the queues were synthesized again alone, with the same corner and clock. The ports that the window drives from a register or that feed a register directly were given the budget they have there (300 ps for the queue count, the query and the commit outputs, 100 ps for the slot table and the queue inputs), not 40% of the clock. The figures are per module, and no path across modules was timed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Levels
+     - Slack, estimate (ps)
+     - Slack, ideal clock (ps)
+   * - queue merge, input stage to queue registers (``bfec_sc_win_dq``)
+     - 19
+     - 36
+     - -76
+   * - queue inputs, registered commit bits to the input stage (``bfec_sc_win_commit``)
+     - 
+     - arrive at 1,027 ps (into a register)
+     - 
+   * - decision, queue count to the ``a`` counts and events (``bfec_sc_win_commit``)
+     - 37
+     - 65
+     - -137
+   * - groups of equal targets, stage ``c - 1`` (``bfec_sc_win_commit``, unchanged)
+     - 36
+     - 45
+     - -167
+
+The serial merge had 50 levels and -645 ps on the ideal clock. The issue register removes the schedule's issue logic from the drain's syndrome read, which had 1 ps by the estimate. That path crosses modules and has not been timed since.
