@@ -121,4 +121,4 @@ The plan was reviewed against the requirements before any RTL was written, by re
      - Synthesis of the commit stages and queues alone showed that the queue inputs (about 1,030 ps) and the parallel merge (about 1,350 ps) do not fit one cycle, so the reviewed plan could not close timing.
      - serious
      - A queue input stage after the decision. The room counts the inputs of the two decisions in flight and the heads that leave, and the tracker queries the input stage at the read. A first room form that ignored the heads refused 50 of the 512 decodes of a one-row burst. This change was made after the review and has not had a second reading.
-     - ``test-window-burst`` (no refusal), ``test-window-pressure`` and ``test-model-window`` (hand-worked refusals), ``make formal-window``
+     - ``test-window-burst`` (no refusal), ``test-window-pressure``, ``test-window-queuefull`` and ``test-model-window`` (hand-worked refusals), ``make formal-window``

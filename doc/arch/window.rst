@@ -327,6 +327,8 @@ The bench ``dv/units/window/tb_window.sv`` builds blocks with the reference mode
      - the same stream with and without 30 % input gaps: identical events and drains
    * - ``pressure``
      - row codes of set 4 whose crossing deltas all go to bank 7 of set 5, decided in consecutive cycles: the queue reaches four entries, every decode of passes 4 and 5 commits or is refused as worked out by hand from the room rule, and the refused bits are corrected in pass 5
+   * - ``queuefull``
+     - queue 7 holds four entries with nothing in flight when row code ``(4, 167)`` brings its own delta and three crossing targets to bank 7: room 3, refused in pass 4 and committed in pass 5, as worked out by hand
    * - ``staged``
      - ``(3, 25)`` read at τ = 107 of pass 4 while the crossing delta of ``(4, 420)``, decided at 105, waits in the queue's input stage: it is stale and the shared bit is flipped once
 

@@ -671,6 +671,26 @@ module tb_window;
         check_stale_min = 1'b1;
         stale_min = 2;
       end
+      "queuefull": begin
+        // Bank 7 of pass 4: rows 140 and 150 of B(4) each send three crossing targets, so the
+        // queue holds four entries with nothing in flight when row 167 (own delta and three
+        // targets in bank 7) is decided. The room is 3 and row 167 is refused, then committed
+        // in pass 5 on an empty queue. Worked out by hand from the room rule.
+        nblocks = 8;
+        for (int unsigned b = 0; b < nblocks; b++) make_block(b, b == 0, 1'b0);
+        for (int unsigned k = 0; k < 3; k++) begin
+          inject(4, 140, 7 + 32 * k);
+          inject(4, 150, 103 + 32 * k);
+          inject(4, 167, 199 + 32 * k);
+        end
+        pressure_want[pressure_key(4, 4, 140)] = OUT_COMMIT;
+        pressure_want[pressure_key(4, 4, 150)] = OUT_COMMIT;
+        pressure_want[pressure_key(4, 4, 167)] = OUT_REFUSED;
+        pressure_want[pressure_key(5, 4, 167)] = OUT_COMMIT;
+        check_pressure = 1'b1;
+        check_flips = 1'b1;
+        flips_expected = 9;
+      end
       "staged": begin
         // (4, 420) flips B(3)[25][420] at decision 105 of pass 4, and (3, 25) reads that error
         // at 107 while the crossing delta waits in the queue's input stage, so (3, 25) must be
