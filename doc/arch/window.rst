@@ -197,7 +197,7 @@ An own input takes its slot, entry and value from registers written at ``c``, so
 
 An input is new when it hits no entry and no earlier input has its target. Its entry is the number of entries left after the head plus the number of new inputs before it (a prefix count over at most four inputs). An entry that is kept takes the XOR of every input that hits it, and a new entry takes the XOR of its input and every later input with the same target. This gives exactly the queue that the one-after-another rule gives.
 
-The input stage at ``c + 1`` was added because synthesis of the commit stages and the queues alone, each at the slow corner with its ports budgeted at 40% of the clock, showed that the two halves do not fit one cycle. The queue inputs leave the commit stages about 1,140 ps after the clock on the layout estimate, and the merge needs about 1,350 ps from its inputs. The stage moves the queue update one cycle later than before, which the room, the tracker and the reference model follow.
+The input stage at ``c + 1`` was added because synthesis of the commit stages and the queues alone, each at the slow corner with its ports budgeted at 40% of the clock, showed that the two halves do not fit one cycle. The queue inputs leave the commit stages 1,030 to 1,140 ps after the clock on the layout estimate, and the merge needs about 1,350 ps from its inputs. The stage moves the queue update one cycle later than before, which the room, the tracker and the reference model follow.
 
 Refusal
 ^^^^^^^
@@ -210,7 +210,7 @@ Refusal is evaluated at each decision ``c``. ``a(b, g)`` is the number of queue 
 
 Stale and refused candidates of decision ``c`` count in its ``x`` and ``u``, but a candidate of ``c - 1`` or ``c - 2`` that did not commit adds nothing to ``a``. No bank takes more than three crossing targets from one decision. A refused decode is refused whole and counted, and a decode that is both stale and refused counts only as stale. Taking the candidates in order means that the first candidate of a cycle always fits a bank with four free entries. An unordered rule (refuse every candidate touching a full bank) was tried first and let two decodes of one cycle, with three crossing targets in one bank, refuse each other in every pass.
 
-The room follows the queue exactly as long as every input takes a new entry, and it is conservative when an input merges with a queued entry, so a queue never holds more than four entries after any update. An earlier form that ignored the heads leaving (``4 - n - a(c-2) - a(c-1)``) refused 50 of the 512 decodes of a one-row burst, whose deltas all meet in one bank. A refused decode leaves no trace: it sets no mark in the tracker, adds nothing to ``a(b)``, has no valid queue input and flips no bit, because the flip masks, the marks and the queue inputs all take the same commit bit. Its code keeps its syndrome and is decoded again in the next pass that holds its set. Set ``j-3`` has no such pass, and its refused codes are not replayed, because the replay list takes only stale codes. Their bits leave uncorrected unless the crossing codes fix them, and the loss shows only in ``o_ev_refused``. A refusal needs a bank whose queue and in-flight inputs already hold four entries, which at the operating point is rare, and the outer code takes the residual errors.
+The room follows the queue exactly as long as every input takes a new entry, and it is conservative when an input merges with a queued entry, so a queue never holds more than four entries after any update. An earlier form that ignored the heads leaving (``4 - n - a(c-2) - a(c-1)``) refused 50 of the 512 decodes of a one-row burst, whose deltas all meet in one bank. A refused decode leaves no trace: it sets no mark in the tracker, adds nothing to ``a``, has no valid queue input and flips no bit, because the flip masks, the marks and the queue inputs all take the same commit bit. Its code keeps its syndrome and is decoded again in the next pass that holds its set. Set ``j-3`` has no such pass, and its refused codes are not replayed, because the replay list takes only stale codes. Their bits leave uncorrected unless the crossing codes fix them, and the loss shows only in ``o_ev_refused``. A refusal needs a bank whose queue and in-flight inputs already hold four entries, which at the operating point is rare, and the outer code takes the residual errors.
 
 The decision of ``c`` reads the queue as it stands at the start of ``c``, written at the end of ``c - 1``. A reset of one cycle is enough to cut a pass cleanly. It clears the control state of every step between issue and store:
 
