@@ -202,3 +202,38 @@ The change that qualifies every hunt hit on the zero bits of the header was revi
      - minor
      - The HUNT rule in the specification gives the zero bits, the limit of 22, the polarity, zero LLRs and the group rule.
      - ``test-top-align-like``, ``test-top-tx-align-like``, the framer unit tests
+
+Commit stages of the window
+---------------------------
+
+The restructured commit decision and delta queues of the window were reviewed from the requirements and the window note alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Case worked
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - W1
+     - The commit stages and delta queues were restructured. A code read while a crossing delta for it is queued but decided before the code was in flight (``(j-1, 25)`` read at τ = 107, its delta decided at 105 behind three entries of bank 25 and written at 109) was not shown to be stale by the plan or its proof.
+     - serious
+     - The plan states the tracker's three checks (queued at the read, marks, the decision's own compare). The proof and the bound SVA check the stale rule itself: a committing decode read every delta accepted before it.
+     - ``test-window-staged`` (the case with the input stage), ``a_sva_commit_reads_current`` in every window bench case, ``make formal-window`` (``a_commit_reads_current``, bounded at 8 cycles, which does not reach this case)
+   * - W2
+     - A refused code of the retiring set ``j-3`` is never decoded again and is not replayed, although the plan said it would be decoded in the next pass.
+     - minor
+     - No design change. A refusal needs four entries in one bank's queue and inputs, which is rare at the operating point, it is counted in ``o_ev_refused``, and the outer code takes the residual errors. The plan now says so.
+     - ``test-window-pressure`` (refusals counted, refused bits corrected in a later pass where one exists)
+   * - W3
+     - A one-cycle reset in mid-pass clears the queues and commit bits, but a decode in the first two commit stages could still commit garbage in the first cycles after reset.
+     - minor
+     - The valid and candidate bits of the first two commit stages and the marks are reset. The plan lists every piece of control state that reset clears.
+     - ``make formal-window`` (reset is a free input), ``test-window-reset``
+   * - W4
+     - Synthesis of the commit stages and queues alone showed that the queue inputs (about 1,030 ps) and the parallel merge (about 1,350 ps) do not fit one cycle, so the reviewed plan could not close timing.
+     - serious
+     - A queue input stage after the decision. The room counts the inputs of the two decisions in flight and the heads that leave, and the tracker queries the input stage at the read. A first room form that ignored the heads refused 50 of the 512 decodes of a one-row burst. This change was made after the review and has not had a second reading.
+     - ``test-window-burst`` (no refusal), ``test-window-pressure``, ``test-window-queuefull`` and ``test-model-window`` (hand-worked refusals), ``make formal-window``

@@ -61,7 +61,7 @@ Each figure names the make target that measured it. The accuracy figures come fr
 
 The default suite runs these top-level cases over 40 frames.
 
-Synthesis, layout and equivalence results are in `doc/implementation.rst`. Every unit synthesizes alone at the slow corner within the 2.083 ns clock by the placement estimate (`make synth-<unit>`). `bfec_regs`, `bfec_bch_dec`, `bfec_outer_dec` and `bfec_rx_out` are routed at both corners with no negative setup or hold slack, no unrouted net and no router DRC violation, and each routed netlist is proved equal to its RTL (`make pnr-<unit>`, `make eq-<unit>`). The framer's lock hysteresis and the delta queues' freedom from lost updates are proved without a depth bound by `make formal`. `make mutants` applies 30 one-line RTL faults to copies of the design, each against its own test.
+Synthesis, layout and equivalence results are in `doc/implementation.rst`. Every unit synthesizes alone at the slow corner within the 2.083 ns clock by the placement estimate (`make synth-<unit>`). `bfec_regs`, `bfec_bch_dec`, `bfec_outer_dec` and `bfec_rx_out` are routed at both corners with no negative setup or hold slack, no unrouted net and no router DRC violation, and each routed netlist is proved equal to its RTL (`make pnr-<unit>`, `make eq-<unit>`). The framer's lock hysteresis and the delta queues' freedom from lost updates are proved without a depth bound by `make formal`. The window's commit stages with their tracker and queues are checked at a small size for lost updates, overflow and the stale rule, bounded at 8 cycles from reset. `make mutants` applies 30 one-line RTL faults to copies of the design, each against its own test.
 
 ## Known issues
 
