@@ -189,11 +189,11 @@ module tb_window;
   endtask
 
   task automatic idle_inputs();
-    i_blk_start <= 1'b0;
-    i_blk_done <= 1'b0;
-    i_eos <= 1'b0;
-    i_tile_valid <= 1'b0;
-    i_rsyn_valid <= '0;
+    i_blk_start = 1'b0;
+    i_blk_done = 1'b0;
+    i_eos = 1'b0;
+    i_tile_valid = 1'b0;
+    i_rsyn_valid = '0;
   endtask
 
   int csyn_block = -1;
@@ -211,6 +211,11 @@ module tb_window;
       i_csyn_valid <= 1'b0;
     end
     @(posedge i_clk);
+
+    // Clear the pulses with blocking writes a little after the edge. Nonblocking clears here
+    // would meet the driver's own nonblocking sets in one time step, and Verilator does not
+    // keep the order of two such writes from one process.
+    #0.1;
     idle_inputs();
   endtask
 
@@ -761,12 +766,15 @@ module tb_window;
     if (i_rst_n && u_dut.launch) launches <= launches + 1;
   end
 
+  // Force the commit stage's input port, a net. Verilator keeps a released variable at its
+  // forced value until the driving process runs again, which on u_dut.query_bit stretched the
+  // storm by one cycle (ten more stale decodes).
   always @(negedge i_clk) begin
     if (storm_pass != 0 && launches == storm_pass + 1 && u_dut.busy
         && u_dut.tau >= STORM_LO && u_dut.tau <= STORM_HI) begin
-      force u_dut.query_bit = '1;
+      force u_dut.u_commit.i_query_bit = '1;
     end else begin
-      release u_dut.query_bit;
+      release u_dut.u_commit.i_query_bit;
     end
   end
 
