@@ -239,20 +239,43 @@ package bfec_tb_pkg;
   endclass
 
   // REFERENCE MODEL
+  // Frames stay in the C wrapper of the model and cross one payload word, line word or beat
+  // per call, because Verilator expands a whole-frame array argument element by element.
+  localparam int unsigned ROW_INTS = COLS / 32;
+  localparam int unsigned LINE_INTS = LANES / 32;
+  localparam int unsigned LLR_INTS = LANES / 4;
+  localparam int unsigned BEAT_INTS = AXIS_W / 32;
+  localparam int unsigned PAYLOAD_WORDS = (PAYLOAD_BITS + 63) / 64;
+
   import "DPI-C" function void bfec_tx_reset();
-  import "DPI-C" function void bfec_tx_frame(
+  import "DPI-C" function void tbtop_payload_word(
+    input int index,
+    input longint unsigned bits
+  );
+  import "DPI-C" function void tbtop_tx_frame(
     input int mfc,
     input int status,
-    input int start,
-    input byte unsigned payload[PAYLOAD_BITS],
-    output byte unsigned block[BLOCK_BITS],
-    output byte unsigned line[LINE_BITS]
+    input int start
   );
-  import "DPI-C" function void bfec_chan_awgn(
-    input byte unsigned line[LINE_BITS],
+  import "DPI-C" function void tbtop_block_row(
+    input  int          r,
+    output int unsigned words[ROW_INTS]
+  );
+  import "DPI-C" function void tbtop_line_word(
+    input  int          t,
+    output int unsigned words[LINE_INTS]
+  );
+  import "DPI-C" function void tbtop_set_line_word(
+    input int t,
+    input int unsigned words[LINE_INTS]
+  );
+  import "DPI-C" function void tbtop_chan_awgn(
     input real pre_ber,
-    input int unsigned seed,
-    output byte llr[LINE_BITS]
+    input int unsigned seed
+  );
+  import "DPI-C" function void tbtop_llr_word(
+    input  int          t,
+    output int unsigned words[LLR_INTS]
   );
   import "DPI-C" function void bfec_ldpc_encode(
     input  byte unsigned info[INNER_K],
@@ -260,12 +283,15 @@ package bfec_tb_pkg;
   );
   import "DPI-C" function longint bfec_sc_syndrome(input byte unsigned bits[SC_N]);
   import "DPI-C" function void bfec_rx_reset();
-  import "DPI-C" function void bfec_rx_push_word(input byte llr[LANES]);
+  import "DPI-C" function void tbtop_rx_push_word(input int unsigned words[LLR_INTS]);
   import "DPI-C" function void bfec_rx_end_input();
-  import "DPI-C" function int bfec_rx_pop_frame(
-    output byte unsigned payload[PAYLOAD_BITS],
+  import "DPI-C" function int tbtop_rx_pop_frame(
     output int tuser,
     output int mfc
+  );
+  import "DPI-C" function void tbtop_rx_beat(
+    input  int          b,
+    output int unsigned words[BEAT_INTS]
   );
   import "DPI-C" function longint bfec_rx_counter(input int id);
   import "DPI-C" function void bfec_rx_config(
@@ -559,7 +585,8 @@ package bfec_tb_pkg;
     tb_cfg cfg;
     tb_frame frames[$];
     payload_t payload;
-    block_t block;
+    byte unsigned block_column[ROWS];  // column 7 and row 7 of the last block sent
+    byte unsigned block_row[COLS];
     line_t line;
     llrs_t llr;
     int unsigned next_frame;
@@ -688,6 +715,47 @@ package bfec_tb_pkg;
       return cfg.rx_off_frame > 0 && f > cfg.rx_off_frame && f < cfg.rx_on_frame;
     endfunction
 
+    // MODEL TRANSMITTER AND CHANNEL
+    function void model_tx_frame(tb_frame frame);
+      int unsigned row[ROW_INTS];
+      int unsigned word[LINE_INTS];
+      for (int unsigned i = 0; i < PAYLOAD_WORDS; i++) begin
+        longint unsigned bits;
+        bits = '0;
+        for (int unsigned n = 0; n < 64 && 64 * i + n < PAYLOAD_BITS; n++)
+        bits[n] = payload[64*i+n][0];
+        tbtop_payload_word(i, bits);
+      end
+      tbtop_tx_frame(int'(frame.mfc), int'(cfg.status), int'(frame.start));
+
+      for (int unsigned r = 0; r < ROWS; r++) begin
+        tbtop_block_row(r, row);
+        block_column[r] = byte'(row[0][7]);
+        if (r == 7) for (int unsigned c = 0; c < COLS; c++) block_row[c] = byte'(row[c/32][c%32]);
+      end
+      for (int unsigned t = 0; t < FRAME_CYCLES; t++) begin
+        tbtop_line_word(t, word);
+        for (int unsigned l = 0; l < LANES; l++) line[LANES*t+l] = byte'(word[l/32][l%32]);
+      end
+    endfunction
+
+    // AWGN LLRs of line[] into llr[].
+    function void model_awgn(int unsigned seed);
+      int unsigned word[LINE_INTS];
+      int unsigned llrs[LLR_INTS];
+      for (int unsigned t = 0; t < FRAME_CYCLES; t++) begin
+        foreach (word[i]) word[i] = '0;
+        for (int unsigned l = 0; l < LANES; l++) word[l/32][l%32] = line[LANES*t+l][0];
+        tbtop_set_line_word(t, word);
+      end
+      tbtop_chan_awgn(cfg.pre_ber, seed);
+
+      for (int unsigned t = 0; t < FRAME_CYCLES; t++) begin
+        tbtop_llr_word(t, llrs);
+        for (int unsigned l = 0; l < LANES; l++) llr[LANES*t+l] = byte'(llrs[l/4][8*(l%4)+:8]);
+      end
+    endfunction
+
     function void fill_payload(int unsigned index);
       tb_rand rng;
       longint unsigned word;
@@ -731,12 +799,12 @@ package bfec_tb_pkg;
 
     // Staircase code (index, 7) of the transmitted stream must have a zero syndrome; this
     // catches a transmitter state lost between calls into the model.
-    function void check_staircase(block_t prev);
+    function void check_staircase(input byte unsigned prev[ROWS]);
       byte unsigned bits[SC_N];
       longint syn;
       for (int unsigned p = 0; p < COLS; p++) begin
-        bits[p] = prev[COLS*p+7];
-        bits[COLS+p] = block[COLS*7+p];
+        bits[p] = prev[p];
+        bits[COLS+p] = block_row[p];
       end
       syn = bfec_sc_syndrome(bits);
       checks++;
@@ -769,14 +837,14 @@ package bfec_tb_pkg;
     // Next payload for the transmit path: its record, with the line the model sends for it.
     function tb_frame prepare_tx();
       tb_frame frame;
-      block_t  prev;
+      byte unsigned prev[ROWS];
       frame = new(tx_next);
       header_of(frame);
       frame.expected = locked_on[tx_next];
       frame.flag_ok  = flag_ok[tx_next];
       fill_payload(tx_next);
-      prev = block;
-      bfec_tx_frame(int'(frame.mfc), int'(cfg.status), int'(frame.start), payload, block, line);
+      prev = block_column;
+      model_tx_frame(frame);
       if (tx_next > 0 && !frame.start) check_staircase(prev);
       pack_beats(frame);
       frame.tx_line = new[LINE_BITS];
@@ -799,7 +867,7 @@ package bfec_tb_pkg;
 
     function void channel(tb_frame frame);
       if (cfg.pre_ber > 0.0) begin
-        bfec_chan_awgn(line, cfg.pre_ber, 32'(cfg.seed * 7919 + longint'(frame.index)), llr);
+        model_awgn(32'(cfg.seed * 7919 + longint'(frame.index)));
       end else begin
         foreach (llr[p]) llr[p] = (line[p] != 0) ? byte'(LLR_NEG) : byte'(LLR_POS);
       end
@@ -809,15 +877,15 @@ package bfec_tb_pkg;
     // Builds the next frame into llr[] and returns its record.
     function tb_frame build();
       tb_frame frame;
-      block_t  prev;
+      byte unsigned prev[ROWS];
       if (cfg.loopback) return build_received();
       frame = new(next_frame);
       header_of(frame);
       frame.expected = locked_on[next_frame];
       frame.flag_ok  = flag_ok[next_frame];
       fill_payload(next_frame);
-      prev = block;
-      bfec_tx_frame(int'(frame.mfc), int'(cfg.status), int'(frame.start), payload, block, line);
+      prev = block_column;
+      model_tx_frame(frame);
       if (next_frame > 0) check_staircase(prev);
       pack_beats(frame);
       channel(frame);
@@ -1398,8 +1466,7 @@ package bfec_tb_pkg;
   class tb_model;
     tb_out_frame released[$];
     tb_out_frame expected[$];
-    byte unsigned payload[PAYLOAD_BITS];
-    byte word_llr[LANES];
+    int unsigned word_llr[LLR_INTS];
     int unsigned compared;
     int unsigned errors;
     longint unsigned checks;
@@ -1412,8 +1479,10 @@ package bfec_tb_pkg;
     endfunction
 
     function void push(llr_word_t word);
-      foreach (word_llr[lane]) word_llr[lane] = byte'(word[lane]);
-      bfec_rx_push_word(word_llr);
+      foreach (word_llr[i]) word_llr[i] = '0;
+      for (int unsigned lane = 0; lane < LANES; lane++)
+      word_llr[lane/4][8*(lane%4)+:8] = byte'(word[lane]);
+      tbtop_rx_push_word(word_llr);
     endfunction
 
     function void fail(string text);
@@ -1426,11 +1495,14 @@ package bfec_tb_pkg;
       int mfc;
       beats_t beats;
       tb_out_frame frame;
-      while (bfec_rx_pop_frame(
-          payload, tuser, mfc
+      int unsigned words[BEAT_INTS];
+      while (tbtop_rx_pop_frame(
+          tuser, mfc
       ) != 0) begin
-        foreach (beats[b]) beats[b] = '0;
-        for (int unsigned n = 0; n < PAYLOAD_BITS; n++) beats[n/AXIS_W][n%AXIS_W] = payload[n][0];
+        foreach (beats[b]) begin
+          tbtop_rx_beat(b, words);
+          for (int unsigned w = 0; w < BEAT_INTS; w++) beats[b][32*w+:32] = words[w];
+        end
         frame = new(beats, tuser != 0, mfc, 0);
         expected.push_back(frame);
       end

@@ -10,12 +10,19 @@ TOP_TB_SRC := $(wildcard dv/tb/*.sv) $(TOP_TB_F)
 MODEL_SO ?= $(BUILD)/model/libbfec_model.so
 TOP_LONG_FRAMES ?= 40
 TOP_ARGS ?=
+TOP_BUILD := $(BUILD)/top
+TOP_TB_SO := $(TOP_BUILD)/libbfec_tb.so
+
+$(TOP_TB_SO): dv/tb/bfec_tb.c $(MODEL_SO) $(MODEL_DIR)/bfec_model.h
+	@mkdir -p $(TOP_BUILD)
+	gcc $(MODEL_CFLAGS) -I$(MODEL_DIR) -shared -o $@ $< $(MODEL_LINK)
 
 # $(call top_test,CASE,SEED)
 define top_test
 .PHONY: test-top-$(1)
-test-top-$(1): $(MODEL_SO) $(TOP_TB_SRC)
+test-top-$(1): $(MODEL_SO) $(TOP_TB_SO) $(TOP_TB_SRC)
 	@$$(RUN) top-$(1) $$(call sim_run,bfec_tb,$(2),-f $(TOP_TB_F) $$(call sim_dpi,$(MODEL_SO)) \
+	  $$(call sim_dpi,$(TOP_TB_SO)) \
 	  $$(call sim_random_state,$(2),bfec_top) +test=$(1) +long_frames=$(TOP_LONG_FRAMES) $$(TOP_ARGS))
 TEST_TARGETS += test-top-$(1)
 endef
