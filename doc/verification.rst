@@ -1,7 +1,7 @@
 Top-level verification
 ======================
 
-The top-level testbench drives ``bfec_top`` the way the equalizer would, takes its payload the way the client mapper would and programs it over APB the way software would. Frames come from the reference model's transmitter (``dv/model``, reached over DPI), or in the loopback cases from the design's own transmit path. They pass through the model's AWGN channel or a noise-free channel and then through a channel-impairment injector, and are driven into ``i_llr`` in line order. An AXI4-Stream sink takes the output with programmable backpressure and checks the handshake and the framing. A scoreboard compares every output frame with the payload that was sent and with the frame the model's receiver releases for the same input. The testbench is plain SystemVerilog (``dv/tb``), one module and two packages, and also compiles under Verilator for the coverage runs.
+The top-level testbench drives ``bfec_top`` the way the equalizer would, takes its payload the way the client mapper would and programs it over APB the way software would. Frames come from the reference model's transmitter (``dv/model``, reached over DPI), or in the loopback cases from the design's own transmit path. They pass through the model's AWGN channel or a noise-free channel and then through a channel-impairment injector, and are driven into ``i_llr`` in line order. An AXI4-Stream sink takes the output with programmable backpressure and checks the handshake and the framing. A scoreboard compares every output frame with the payload that was sent and with the frame the model's receiver releases for the same input. The testbench is plain SystemVerilog (``dv/tb``), one module and two packages, and also compiles under Verilator for the coverage runs. A small C wrapper of the model (``dv/tb/bfec_tb.c``) holds each frame and passes it over DPI one payload word, line word or output beat per call. Verilator expands an array argument element by element, and whole-frame arguments had made the testbench too large to compile.
 
 Testbench
 ---------
@@ -212,6 +212,9 @@ Each case is a make target ``test-top-<case>``. The long throughput runs use ``T
    * - ``rx-disable``
      - 18 frames, ``tready`` low one cycle in eight. ``RX_EN`` cleared in frame 10 in the middle of an output packet with a beat waiting, and set again so that the word holding the start of frame 12 goes in the first cycle it applies
      - the waiting beat and one closing beat, then nothing until relock, ``RX_STATE`` clear meanwhile, lock on frame 13, every frame after relock correct
+   * - ``rx-abort``
+     - as ``rx-disable`` with ``tready`` high, except 16 cycles low from the cycle before the ``CTRL`` write is set up, so that ``RX_EN`` falls while the output stage holds a beat of a packet and stays stalled after it
+     - as ``rx-disable``, and the stall covers the cycle ``RX_EN`` falls with a beat waiting in it
    * - ``reset-midtraffic``
      - 12 frames, ``i_rst_n`` low for 8 cycles in the middle of an output packet, then a new stream with frame 0 at lane 0 of the word in the first cycle after reset
      - frames out before the reset correct, registers at their reset values in the first cycle after it, lock on frame 1 of the new stream, every frame from there on correct
@@ -341,6 +344,10 @@ We ran the 33 cases with ``make -k -j3`` and the target of each case, on a share
      - fail
      - 42
      - a data beat after the waiting one before the closing beat, and relock one frame late (below)
+   * - ``rx-abort``
+     - pass
+     - 94
+     - ``RX_EN`` cleared from cycle 2,456 with a beat waiting in a 16-cycle stall, one packet closed early
    * - ``reset-midtraffic``
      - fail
      - 81

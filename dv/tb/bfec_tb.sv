@@ -12,6 +12,7 @@ module bfec_tb;
   localparam int unsigned APB_WAIT_LIMIT = 16;  // the register file has no wait states
   localparam int unsigned IRQ_LATENCY_MAX = 64;  // testbench bound, word to o_irq
   localparam int unsigned STALL_CYCLES = 700;  // client stall that forces output-buffer drops
+  localparam int unsigned OFF_STALL_CYCLES = 16;  // tready low around a receive disable
 
   // DESIGN
   logic clk;
@@ -862,13 +863,19 @@ module bfec_tb;
 
   // RX_EN cleared in an output packet, with a beat waiting for tready, and set again with the
   // word that carries the first LLR of frame rx_on_frame in the first cycle it applies.
-  task automatic test_rx_disable(tb_cfg first);
+  // With stall set, tready is held low from the cycle before the write until well after RX_EN
+  // falls, so the disable meets a packet that stays stalled.
+  task automatic test_rx_disable(tb_cfg first, bit stall);
     start_pass(first);
     while (!watchdog_fired && !(driver.current != null && driver.current.index ==
                                 cfg.rx_off_frame && driver.pos >= 64 * LANES &&
                                 sink.beat_count >= 20 && sink.beat_count <= 200 && cycle % 8 == 4))
       @(negedge clk);
     driver.pause_at = longint'(driver.word_of(longint'(cfg.rx_on_frame) * FRAME_LLRS));
+    if (stall) begin
+      sink.stall_first = cycle + 2;
+      sink.stall_last  = cycle + 1 + OFF_STALL_CYCLES;
+    end
     reg_write(REG_CTRL, '0, 4'hf, APB_RX_OFF);
     repeat (2) @(negedge clk);
     $display("[%0d] %s: RX_EN cleared from cycle %0d in an output packet, %s", cycle, cfg.name,
@@ -882,6 +889,12 @@ module bfec_tb;
              cycle, cfg.name, cycle + 2, cfg.rx_on_frame);
     run_to_end();
     check(sink.closed == 1, $sformatf("%0d packets closed early, 1 expected", sink.closed));
+    if (stall) begin
+      check(sink.off_held, "no beat was waiting for tready when RX_EN fell");
+      check(sink.off_cycle > sink.stall_first && sink.off_cycle + 4 <= sink.stall_last,
+            $sformatf("RX_EN fell in cycle %0d, outside the stall from %0d to %0d",
+                      sink.off_cycle, sink.stall_first, sink.stall_last));
+    end
     end_pass();
   endtask
 
@@ -1095,7 +1108,8 @@ module bfec_tb;
       "gap-invariance": test_gap_invariance(first, long_frames);
       "counters": test_counters(first);
       "apb-access": test_apb_access(first);
-      "rx-disable": test_rx_disable(first);
+      "rx-disable": test_rx_disable(first, 0);
+      "rx-abort": test_rx_disable(first, 1);
       "reset-midtraffic": test_reset_midtraffic(first);
       "irq-loss": test_irq_loss(first);
       "loopback", "loopback-awgn", "tx-align-like": test_loopback(first);

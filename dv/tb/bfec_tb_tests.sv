@@ -251,6 +251,12 @@ package bfec_tb_tests_pkg;
         cfg.rx_off_frame = 10;
         cfg.rx_on_frame = 12;
       end
+      "rx-abort": begin
+        cfg.seed = 156;
+        cfg.frames = 18;
+        cfg.rx_off_frame = 10;
+        cfg.rx_on_frame = 12;
+      end
       "reset-midtraffic": begin
         cfg.seed   = 154;
         cfg.frames = 12;

@@ -32,7 +32,7 @@ TOP_CASES := noise-free:11 awgn-1e3:12 awgn-5e3:13 awgn-1e2:14 gaps-random:15 \
   slip:31 burst-rows:32 los-relock:33 crossing-decodes:34 align-like:35 \
   los-midframe:41 outer-burst:42 circulant-bursts:43 \
   first-codeword-burst:51 circulant-burst:52 start-field-burst:53 row-burst:54 \
-  counters:61 apb-access:62 rx-disable:63 reset-midtraffic:64 irq-loss:65 \
+  counters:61 apb-access:62 rx-disable:63 reset-midtraffic:64 irq-loss:65 rx-abort:66 \
   loopback:71 loopback-awgn:72 tx-restart:73 tx-align-like:74 tx-cut:75
 
 $(foreach case,$(TOP_CASES),$(eval $(call top_test,$(word 1,$(subst :, ,$(case))),$(word 2,$(subst :, ,$(case))))))
