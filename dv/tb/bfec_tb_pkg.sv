@@ -1650,7 +1650,7 @@ package bfec_tb_pkg;
 
     function int find_equal(input beats_t beats, int unsigned low, int unsigned high);
       for (int unsigned k = low; k < high && k < source.frames.size(); k++)
-      if (source.frames[k].beats == beats) return int'(k);
+      if (source.frames[k].distance(beats) == 0) return int'(k);
       return -1;
     endfunction
 
