@@ -195,6 +195,7 @@ def main():
     parser.add_argument("--exclude", required=True)
     parser.add_argument("--target", type=float, required=True)
     parser.add_argument("--units", nargs="+", required=True)
+    parser.add_argument("--known", required=True)
     args = parser.parse_args()
     build = args.build
     problems = []
@@ -213,7 +214,14 @@ def main():
         ran = [name for name, result in cases_by_unit[unit] if result != "skip"]
         if not ran:
             problems.append(f"unit {unit}: no case ran")
-    failed = [name for name, result in results.items() if result == "fail"]
+    # A known failure still fails its case, and its unit is measured without it.
+    known = set()
+    with open(args.known, encoding="utf-8") as handle:
+        for text in handle:
+            if text.strip():
+                known.add(text.split()[0])
+    failed = [name for name, result in results.items() if result == "fail" and name not in known]
+    known_failed = [name for name, result in results.items() if result == "fail" and name in known]
     if failed:
         problems.append("failed cases: " + " ".join(failed))
 
@@ -341,9 +349,11 @@ def main():
         branch_pct = percent(tally.branches_hit, tally.branches)
         met = line_pct >= args.target and branch_pct >= args.target
         verdict = "met" if met else "NOT MET"
-        failed_here = [name for name, result in cases_by_unit.get(unit, []) if result == "fail"]
+        failed_here = [name for name, _ in cases_by_unit.get(unit, []) if name in failed]
         if failed_here:
             verdict = f"NOT MEASURED ({len(failed_here)} cases failed)"
+        if not met or failed_here:
+            problems.append(f"unit {unit}: {verdict}")
         out.append(f"{unit:<10} {tally.lines_hit:>7}/{tally.lines:<7} {line_pct:>6.1f} "
                    f"{tally.branches_hit:>7}/{tally.branches:<7} {branch_pct:>6.1f}  "
                    f"{args.target:>5g}%  {verdict}")
@@ -354,6 +364,8 @@ def main():
     verdict = "met" if met else "NOT MET"
     if failed:
         verdict = "NOT MEASURED"
+    if not met or failed:
+        problems.append(f"total: {verdict}")
     out.append(f"{'total':<10} {total.lines_hit:>7}/{total.lines:<7} {line_pct:>6.1f} "
                f"{total.branches_hit:>7}/{total.branches:<7} {branch_pct:>6.1f}  "
                f"{args.target:>5g}%  {verdict}")
@@ -371,17 +383,24 @@ def main():
             counts[result] += 1
         summary = ", ".join(f"{counts[kind]} {kind}" for kind in ("pass", "fail", "skip") if counts[kind])
         out.append(f"  {unit:<10} {summary or 'none ran'}")
+    for name in known_failed:
+        out.append(f"  known failure, not measured: {name}")
     out.append("")
 
     out.append("Cover points")
     if not user_points:
         out.append("  none in the benches that ran")
+    missed_bins = []
     for (name, group), bins in sorted(user_points.items()):
         hit = sum(1 for _, count in bins if count)
         out.append(f"  {group} ({name}): {hit} of {len(bins)} bins hit")
         for label, count in sorted(bins):
+            out.append(f"    {'hit   ' if count else 'MISSED'} {label} ({count})")
             if not count:
-                out.append(f"    not hit: {label}")
+                missed_bins.append(f"{group} {label}")
+    if missed_bins:
+        out.append("  Missed bins")
+        out.extend(f"    {label}" for label in missed_bins)
     out.append("")
 
     out.append("Exclusions")

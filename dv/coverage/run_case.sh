@@ -60,7 +60,7 @@ done
 # clears the marks before each run, and the lock serializes cases started in parallel.
 # Verilator joins its C++ files into one group per job unless told otherwise. With two
 # jobs the inner decoder would make two groups of about 80 MB, and gcc took over 17 GB for
-# one group of that size, so the count is fixed at eight.
+# one group of that size, so the count is fixed per bench (eight by default).
 obj=$cov/obj/$top
 build_log=$cov/logs/build-$top.log
 link=()
@@ -80,13 +80,13 @@ if [ -f "$obj.failed" ]; then
 fi
 if [ ! -f "$obj.built" ]; then
   start=$(date +%s)
-  echo "verilator, optimization ${COV_OPT:--O1}, ${COV_BUILD_JOBS:-2} jobs" >"$build_log"
+  echo "verilator, optimization ${COV_OPT:--O1}, ${COV_BUILD_JOBS:-2} jobs, ${COV_GROUPS:-8} groups" >"$build_log"
   # COV_VL_FLAGS is split on purpose, so that it can hold several options.
   # shellcheck disable=SC2086
   if ! "${timer[@]}" verilator --binary --timing --assert --coverage-line --coverage-user \
     --timescale 1ns/1ps --x-assign unique --x-initial unique \
     -Wno-fatal -Wno-lint -Wno-style ${COV_VL_FLAGS:-} dv/coverage/coverage.vlt \
-    --top-module "$top" -Mdir "$obj" --build-jobs "${COV_BUILD_JOBS:-2}" --output-groups 8 \
+    --top-module "$top" -Mdir "$obj" --build-jobs "${COV_BUILD_JOBS:-2}" --output-groups "${COV_GROUPS:-8}" \
     -MAKEFLAGS "OPT_FAST=${COV_OPT:--O1} OPT_GLOBAL=-O1" \
     "${sources[@]}" "${link[@]}" >>"$build_log" 2>&1; then
     touch "$obj.failed"

@@ -3,12 +3,14 @@
 # the unit fragments with RUN and the simulator macros replaced by the coverage runner, so
 # every case keeps its own seed, file lists, DPI libraries and plusargs.
 COV_BUILD := $(BUILD)/cov
-COV_UNITS ?= framer ldpc handoff bch window outer out regs tx
+COV_BENCHES := framer ldpc handoff bch window outer out regs tx top
+COV_UNITS ?= $(COV_BENCHES)
 COV_SKIP := test-regs-header
 COV_CASES ?=
 COV_TARGET := 90
 COV_EXCLUDE := dv/coverage/exclusions.txt
 COV_BUILD_JOBS ?= $(shell nproc)
+COV_RUN_JOBS ?= $(shell nproc)
 
 # At -O1 gcc spends 10 minutes on the inner decoder (158 MB of C++) and 19 on the window,
 # whose DPI copy-back of a whole block is one statement per bit. Unoptimized, they build in
@@ -17,12 +19,16 @@ COV_OPT_ldpc := -O0
 COV_OPT_window := -O0
 COV_OPT_top := -O0
 
+# The top-level testbench makes about 250 MB of C++. In eight groups one gcc process took
+# over 8 GB, so it is compiled in sixteen.
+COV_GROUPS_top := 16
+
 cov_cases = $(filter-out $(COV_SKIP),$(filter $(or $(COV_CASES),%),$(filter test-$(1)-%,$(TEST_TARGETS))))
 
-COV_MAKE = $(MAKE) --no-print-directory -k RUN=dv/coverage/run_case.sh \
+COV_MAKE = $(MAKE) --no-print-directory -k -j$(COV_RUN_JOBS) RUN=dv/coverage/run_case.sh \
   'sim_run=--sim $$(1) $$(2) $$(3)' 'sim_dpi=$$(1)' 'sim_random_state=+verilator+rand+reset+2'
 
-COV_ALL_UNITS := $(sort $(COV_UNITS) top)
+COV_ALL_UNITS := $(sort $(COV_BENCHES) $(COV_UNITS))
 
 .PHONY: coverage coverage-report $(addprefix coverage-,$(COV_ALL_UNITS))
 
@@ -40,9 +46,10 @@ coverage:
 
 $(addprefix coverage-,$(COV_ALL_UNITS)): coverage-%:
 	@echo "coverage: $* ($(words $(call cov_cases,$*)) cases)"
-	@export COV_BUILD=$(COV_BUILD) COV_BUILD_JOBS=$(COV_BUILD_JOBS) COV_OPT=$(or $(COV_OPT_$*),-O1); \
+	@export COV_BUILD=$(COV_BUILD) COV_BUILD_JOBS=$(COV_BUILD_JOBS) COV_OPT=$(or $(COV_OPT_$*),-O1) \
+	  COV_GROUPS=$(or $(COV_GROUPS_$*),8); \
 	  $(COV_MAKE) $(call cov_cases,$*)
 
 coverage-report:
 	@python3 dv/coverage/report.py --build $(COV_BUILD) --exclude $(COV_EXCLUDE) \
-	  --target $(COV_TARGET) --units $(COV_UNITS)
+	  --target $(COV_TARGET) --units $(COV_UNITS) --known dv/known_failures.txt
