@@ -36,10 +36,10 @@ Bradawl-FEC is a 400 Gb/s forward-error-correction decoder and framer for a cohe
 The test command, which CI runs through `.ci/run`, is
 
 ```
-make lint elab formal mutants test
+make lint elab formal mutants coverage test
 ```
 
-`make lint` runs Verilator with `-Wall` and slang on the whole design, and `make elab` reads it for synthesis and refuses latches, loops, undriven and multiply driven nets. `make formal` runs the SymbiYosys proofs and `make mutants` the mutant table. `make test` runs every unit and top-level test and ends with a count of passes and failures. A test listed in `dv/known_failures.txt` still runs and is counted as failed, but does not fail the suite. `make perf` runs the accuracy targets in the C model (about 12 minutes on 8 cores), and `make coverage` measures line and branch coverage under Verilator. The tools, their versions and the step each runs are listed in `tools/README.rst`.
+`make lint` runs Verilator with `-Wall` and slang on the whole design, and `make elab` reads it for synthesis and refuses latches, loops, undriven and multiply driven nets. `make formal` runs the SymbiYosys proofs and `make mutants` the mutant table. `make test` runs every unit and top-level test and ends with a count of passes and failures. A test listed in `dv/known_failures.txt` still runs and is counted as failed, but does not fail the suite. `make coverage` runs the unit benches and the top-level cases again under Verilator, reports line and branch coverage of every unit and of the whole RTL with the cover points of the test plan, and fails when a unit or the total misses 90%. `make perf` runs the accuracy targets in the C model (about 12 minutes on 8 cores). The tools, their versions and the step each runs are listed in `tools/README.rst`.
 
 ## Measured results
 
