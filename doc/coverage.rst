@@ -1,24 +1,24 @@
 Coverage
 ========
 
-Line and branch coverage of the RTL is measured with Verilator, because the simulator that runs the tests counts neither. ``make coverage`` builds every unit bench under Verilator with coverage on, runs the same cases as ``make test``, merges the results and reports the lines and branches of ``rtl/`` per unit and in total. The target is 90% of the lines and 90% of the branches. The tools that run each step are listed in ``tools/README.rst``.
+Line and branch coverage of the RTL is measured with Verilator, because the simulator that runs the tests counts neither. ``make coverage`` builds every unit bench and the top-level testbench under Verilator with coverage on, runs the same cases as ``make test``, merges the results and reports the lines and branches of ``rtl/`` per unit and in total, with the bins of the test plan's cover points. The target is 90% of the lines and 90% of the branches of every unit and of the whole RTL, and a missed target fails the make target. The tools that run each step are listed in ``tools/README.rst``.
 
 Measurement
 -----------
 
-The unit fragments ``dv/units/<unit>/unit.mk`` stay the only description of the cases. ``make coverage`` calls their ``test-<unit>-<case>`` targets in a sub-make, with ``RUN`` set to ``dv/coverage/run_case.sh`` and the simulator macros of the make include redefined, so that the runner receives the top, the seed, the file lists, the DPI libraries and the plusargs of each case. A case added to a fragment is measured with no change here. Table and header checks, which run no simulation, are skipped (``test-regs-header``).
+The fragments ``dv/units/<unit>/unit.mk`` and ``dv/tb/unit.mk`` stay the only description of the cases. ``make coverage`` calls their ``test-<unit>-<case>`` targets in a sub-make, with ``RUN`` set to ``dv/coverage/run_case.sh`` and the simulator macros of the make include redefined, so that the runner receives the top, the seed, the file lists, the DPI libraries and the plusargs of each case. A case added to a fragment is measured with no change here. Table and header checks, which run no simulation, are skipped (``test-regs-header``).
 
-For each bench the first case builds it once:
+The benches are taken one after another, so that at most one is compiled at a time, and the cases of a bench run in parallel (``COV_RUN_JOBS``). For each bench the first case builds it once while the others wait:
 
 - ``verilator --binary --timing --assert --coverage-line --coverage-user``, with ``--timescale 1ns/1ps`` as for the simulator,
 - ``dv/coverage/coverage.vlt``, which switches coverage off for everything under ``dv/`` and for the macro models, so that only the RTL carries points (covergroups keep theirs),
 - the DPI libraries linked into the binary, since Verilator loads none at run time,
-- C++ at ``-O1``, or ``-O0`` for the inner decoder and the window. At ``-O1`` the window took 19 minutes, most of it in one gcc process on the copy-back of a 262,144-element DPI array, and the inner decoder 10 minutes. At ``-O0`` they take 3 to 5 minutes, and every passing case still runs in under a minute,
-- the C++ files joined into eight groups whatever the number of jobs. Verilator otherwise makes one group per job, and with two jobs the 158 MB of C++ of the inner decoder would be compiled as two files of about 80 MB. A group of that size took over 17 GB in one gcc process.
+- C++ at ``-O1``, or ``-O0`` for the inner decoder, the window and the top level. At ``-O1`` the window took 19 minutes, most of it in one gcc process on the copy-back of a 262,144-element DPI array, and the inner decoder 10 minutes. At ``-O0`` they take 3 to 5 minutes, and every passing case still runs in under a minute,
+- the C++ files joined into a fixed number of groups whatever the number of jobs, eight by default and sixteen for the top level. Verilator otherwise makes one group per job, and with two jobs the 158 MB of C++ of the inner decoder would be compiled as two files of about 80 MB. A group of that size took over 17 GB in one gcc process, and one of the eight groups of the top level (250 MB of C++) over 8 GB.
 
 Each case then runs with ``+verilator+seed+<seed>``, the seed of its make target. A case that the fragment starts from a random initial state gets ``+verilator+rand+reset+2``, which randomizes every variable of the build, not only the flops below the design. Note that the ``$urandom`` streams of the two simulators differ for the same seed, so a case under Verilator is another random sample of the same test. The framer bench draws its stimulus in C from ``+SEED`` and is the same in both.
 
-A case passes as under ``make test``: exit status 0, a line beginning ``TEST PASSED``, and here also a coverage file. Verilator writes no coverage file when a run stops on ``$error`` or ``$fatal``, so a failing case adds nothing to the figures.
+A case passes as under ``make test``: exit status 0, a line beginning ``TEST PASSED``, and here also a coverage file. Verilator writes no coverage file when a run stops on ``$error`` or ``$fatal``, so a failing case adds nothing to the figures. A case listed in ``dv/known_failures.txt`` fails here too. It is reported, and its unit is measured without it.
 
 Figures
 ~~~~~~~
@@ -30,7 +30,7 @@ Figures
 
 Points are summed over every instance and every bench, so a module instantiated ten times, or built by two benches, has one count per construct. Only files under ``rtl/`` count, except the macro models. Continuous assignments carry no points, so the figures describe the procedural code. Toggle and expression coverage are not collected.
 
-A unit's row holds the files of ``rtl/<unit>/``. A missed target is printed as ``NOT MET`` and does not fail the make target. ``make coverage`` fails when a bench does not build, a case fails, a unit runs no case, an exclusion matches no line, or a coverage file cannot be read. A unit with a failing case is shown as ``NOT MEASURED``.
+A unit's row holds the files of ``rtl/<unit>/``, and the total holds every file of ``rtl/`` measured by any bench, the top-level cases included. ``make coverage`` fails when a unit or the total misses the target (``NOT MET``), a bench does not build, a case fails that is not a known failure, a bench runs no case, an exclusion matches no line, or a coverage file cannot be read. A unit with such a failing case is shown as ``NOT MEASURED`` and fails the target too. The report reads whatever points the RTL has, so a unit that gains or loses code needs no change here.
 
 Outputs
 ~~~~~~~
@@ -41,7 +41,7 @@ Outputs
    * - File in ``build/cov``
      - Contents
    * - ``summary.txt``
-     - the table per unit with target and verdict, case results, cover points, exclusions and run times (also printed)
+     - the table per unit with target and verdict, case results, every cover bin with its count and a list of the bins missed, exclusions and run times (also printed)
    * - ``files.txt``
      - lines and branches per file
    * - ``missed.txt``
@@ -53,12 +53,12 @@ Outputs
    * - ``logs/``
      - one log per bench build (with its peak memory) and per case
 
-Variables of the make target: ``COV_UNITS`` (the benches, all unit benches by default), ``COV_CASES`` (a subset of test targets, for example ``COV_CASES=test-top-noise-free``), ``COV_BUILD_JOBS`` (C++ jobs, ``nproc`` by default) and ``COV_VL_FLAGS`` (extra Verilator options, for example ``--coverage-expr``).
+Variables of the make target: ``COV_UNITS`` (the benches, every unit bench and ``top`` by default), ``COV_CASES`` (a subset of test targets, for example ``COV_CASES=test-top-noise-free``), ``COV_BUILD_JOBS`` (C++ jobs, ``nproc`` by default), ``COV_RUN_JOBS`` (cases run at once, ``nproc`` by default) and ``COV_VL_FLAGS`` (extra Verilator options, for example ``--coverage-expr``). ``make coverage-<bench>`` builds and runs one bench without the report.
 
 Results
 -------
 
-The figures below come from ``make coverage`` with the benches of ``dv/units`` as they stand. Runs on 8 cores and on 2 cores gave the same figures.
+The figures below were taken on the eight-core machine shared with other jobs, from the per-bench targets of ``make coverage`` (``make coverage-<bench>``) followed by ``make coverage-report``, because the whole target did not fit in the time we had (see "Benches under Verilator"). Every unit bench ran in full, except that of the inner decoder, of which only ``ldpc-pkg`` ran. Of the 34 top-level cases, 19 ran (``noise-free``, ``bp-full``, ``slip``, ``burst-rows``, ``los-relock``, ``crossing-decodes``, ``align-like``, ``los-midframe``, ``outer-burst``, ``circulant-bursts``, ``counters``, ``apb-access``, ``rx-disable``, ``rx-abort``, ``reset-midtraffic``, ``irq-loss``, ``loopback``, ``tx-restart`` and ``tx-cut``), and the AWGN, gap, duty, budget and remaining burst and loopback cases did not. Every case that ran passed.
 
 .. list-table::
    :header-rows: 1
@@ -67,33 +67,33 @@ The figures below come from ``make coverage`` with the benches of ``dv/units`` a
      - Lines
      - Branches
      - Target 90%
+   * - bch
+     - 116 of 116 (100%)
+     - 39 of 39 (100%)
+     - met
+   * - common
+     - 14 of 14 (100%)
+     - none
+     - met
    * - framer
      - 229 of 229 (100%)
+     - 74 of 74 (100%)
+     - met
+   * - handoff
+     - 169 of 169 (100%)
      - 74 of 74 (100%)
      - met
    * - ldpc
      - 94 of 94 (100%)
      - 44 of 44 (100%)
      - met
-   * - handoff
-     - 169 of 169 (100%)
-     - 74 of 74 (100%)
+   * - out
+     - 428 of 428 (100%)
+     - 201 of 201 (100%)
      - met
-   * - bch
-     - 116 of 116 (100%)
-     - 39 of 39 (100%)
-     - met
-   * - window
-     - 47 of 50 (94.0%)
-     - 16 of 18 (88.9%)
-     - not measured, 13 of 14 cases fail under Verilator
    * - outer
      - 358 of 358 (100%)
      - 106 of 106 (100%)
-     - met
-   * - out
-     - 428 of 428 (100%)
-     - 200 of 201 (99.5%)
      - met
    * - regs
      - 165 of 165 (100%)
@@ -103,20 +103,53 @@ The figures below come from ``make coverage`` with the benches of ``dv/units`` a
      - 246 of 246 (100%)
      - 136 of 136 (100%)
      - met
-   * - common
-     - 14 of 14 (100%)
-     - none
+   * - window
+     - 773 of 775 (99.7%)
+     - 262 of 265 (98.9%)
      - met
    * - total
-     - 1,866 of 1,869 (99.8%)
-     - 731 of 734 (99.6%)
-     - not measured while the window bench fails
+     - 2,592 of 2,594 (99.9%)
+     - 978 of 981 (99.7%)
+     - met
 
-The window row holds only ``bfec_sc_win_dq``, which its property bench covers. The other window modules have no data, because the cases of ``tb_window`` stop on their first error under Verilator (see "Benches under Verilator"). With that fault mended in a copy of the bench outside the repository, 12 of its 13 cases passed and the window reached 763 of 775 lines (98.5%) and 256 of 265 branches (96.6%). The lines and arms left were the stale-code replay of ``bfec_sc_win_sched`` and the stale marking of ``bfec_sc_win_commit``, which only the failing ``storm`` case drives.
+The inner decoder's row comes from the top-level cases, which reach every block and arm of it, and ``common`` from ``ldpc-pkg``, which alone calls ``info_circ`` and ``info_offset`` of ``bfec_ldpc_pkg`` at run time.
 
-``bfec_top`` has no points of its own, and the top-level testbench does not build under Verilator (see below).
+The points left in the window are all in the commit stage ``bfec_sc_win_commit``: the stale marking of a code whose crossing delta is in flight (two lines and their ``if`` arm), and the saturation arms of the queue rank and of the queue room (``?:`` clamps at ``DQ_CROSS`` and ``DQ_DEPTH``). The ``storm`` and ``pressure`` cases do not reach them. The commit stage is being restructured, so we have not added a case for the present code.
 
-The figures are high because Verilator's points are coarse. Every passing unit bench reaches every block and arm of its unit, except the one arm listed under "Not covered", but a line reached with one value counts as covered whatever its other values.
+``bfec_top`` has no points of its own, because it holds only instances and continuous assignments.
+
+The figures are high because Verilator's points are coarse. A line reached with one value counts as covered whatever its other values, and continuous assignments carry no point.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points of the test plan are the covergroups of the top-level testbench. Under ``--coverage-user`` Verilator counts each bin and each bin of a plain cross, but ``get_coverage()`` returns 0 and ``binsof`` is ignored, so the report lists every bin as hit or ``MISSED`` from the coverage file, not a percentage. A missed bin does not fail the make target.
+
+In the run above the bins were hit as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Covergroup
+     - Bins hit
+     - Missed
+   * - ``cg_run``
+     - 8 of 11
+     - gap patterns random and duty, ``tready`` random (their cases did not run)
+   * - ``cg_impairment``
+     - 31 of 50
+     - kind 4 (position list, whose cases did not run) and 18 crosses of kind and placement, several of which the kind excludes (a weak codeword lies inside one codeword)
+   * - ``cg_beat``
+     - 8 of 8
+     -
+   * - ``cg_frame``
+     - 4 of 4
+     -
+   * - ``cg_apb``
+     - 21 of 31
+     - 10 crosses of read or write, access type and ``PSLVERR``, which the register rules exclude (an error on a mapped access other than a write to a read-only register, no error on an unmapped access or on that write)
+
+The list of missed bins at the end of the cover-point section of ``summary.txt`` names each one.
 
 Exclusions
 ----------
@@ -148,15 +181,14 @@ Exclusions are kept in ``dv/coverage/exclusions.txt``. An entry names the files 
 Not covered
 -----------
 
-- ``bfec_rx_out_axi``, the arm that sets ``abort_r`` when ``i_rx_en`` falls inside a packet while the output is stalled (``tvalid`` held with ``tready`` low). The ``rxen`` case drops the enable inside a packet with ``tready`` high, and between packets with ``tready`` low, never both at once. A case that does is needed, because this arm alone handles a disable that meets a stalled packet.
-- The window, until its bench runs under Verilator.
-- The cover points of the test plan. They are covergroups of the top-level testbench, which does not build under Verilator, so none was measured. Under ``--coverage-user`` Verilator counts each bin and each bin of a plain cross, but ``get_coverage()`` returns 0 and ``binsof`` is ignored, so the report lists the bins hit and not hit from the coverage file rather than a percentage.
 - The ``g_flops`` branch of ``bfec_ram_sp``, which no memory of the design selects, so Verilator builds no code for it.
+- The points of the window listed under "Results".
+- The missed cover bins listed under "Cover points".
 
 Benches under Verilator
 -----------------------
 
-The table gives the run on 2 cores (``taskset -c 0,1``, ``COV_BUILD_JOBS=2``). Peak memory is that of the largest process of the build.
+The unit benches were timed in an earlier run on 2 cores (``taskset -c 0,1``, ``COV_BUILD_JOBS=2``), when the window cases still failed. Peak memory is that of the largest process of the build.
 
 .. list-table::
    :header-rows: 1
@@ -169,51 +201,56 @@ The table gives the run on 2 cores (``taskset -c 0,1``, ``COV_BUILD_JOBS=2``). P
    * - ``tb_framer``
      - 36 s
      - 0.4 GB
-     - 9 pass
+     - 9
      - 140 s
    * - ``tb_ldpc`` (158 MB of C++), ``tb_ldpc_pkg``
      - 276 s, 19 s
      - 1.7 GB
-     - 5 pass
+     - 5
      - 117 s
    * - ``tb_handoff``
      - 57 s
      - 0.5 GB
-     - 5 pass
+     - 5
      - 4 s
    * - ``bfec_bch_tb``
      - 36 s
      - 0.3 GB
-     - 4 pass
+     - 4
      - 1 s
    * - ``tb_window``, ``tb_dq_props``
      - 205 s, 16 s
      - 3.9 GB
-     - 13 fail, 1 pass
+     - 14
      - 259 s
    * - ``bfec_outer_tb``
      - 52 s
      - 0.3 GB
-     - 4 pass
+     - 4
      - 3 s
    * - ``tb_rx_out``
      - 79 s
      - 0.7 GB
-     - 11 pass
+     - 11
      - 12 s
    * - ``tb_regs``
      - 37 s
      - 0.3 GB
-     - 7 pass
+     - 7
      - 2 s
    * - ``tb_tx``
      - 46 s
      - 0.4 GB
-     - 8 pass
+     - 8
      - 9 s
 
-The whole target took 23 minutes 28 seconds on 2 cores (14 minutes of builds and 9 of runs) and 20 minutes 52 seconds on 8 cores, where other jobs loaded the machine for the first half of the run. The window cases take 259 seconds in all as they fail now and took 234 seconds when they passed in the mended copy, so a working window bench keeps the run near 24 minutes on 2 cores.
+The unit benches took 23 minutes 28 seconds on 2 cores (14 minutes of builds and 9 of runs) and 20 minutes 52 seconds on 8 cores.
 
-The window bench fails under Verilator 5.052 because of the order in which Verilator applies nonblocking assignments. When one process assigns a signal by NBA from two call sites in the same time step, here ``idle_inputs`` right after the clock edge in ``step`` and the row-pair driver of ``drive_block`` after it, Verilator does not always apply them in the order they ran, and the clearing assignment wins. Every input pulse after the first is therefore lost, the window receives one row pair per block, and the first drained block differs from the expected one. A bench of a few lines shows the same (a valid pulse driven this way on four edges is seen on one edge by Verilator and on four by Icarus). In the mended copy ``idle_inputs`` uses blocking assignments and ``step`` waits ``#0.1`` after the edge before calling it, so each input has one NBA per edge. Its ``storm`` case still fails there, with 102 unreplayed and 420 stale codes against 97 expected (the simulator counts 97 and 410), the same for every seed. That case forces ``u_dut.query_bit`` from a negedge block, and we have not found why Verilator counts five more.
+The top-level testbench was built and run only on the shared machine, at a load average between 25 and 75 on 8 cores, so its times are upper bounds. Its build took 30 minutes with two C++ jobs (Verilator 11 minutes, of which 2 of elaboration, and C++ 19 minutes), and 2.4 GB at most in one process. A 12-frame case ran in 3 to 6 minutes and used 0.1 GB. We have not timed ``make coverage`` as a whole, nor ``.ci/run``. With the unit benches at about 21 minutes on 8 cores, the top-level build and its 34 cases will take the coverage step past the half hour that CI aims at on that machine, and further on 2 cores. ``.ci/run`` takes step names (``.ci/run coverage``), so that CI can run the coverage step as a job of its own beside the others.
 
-The top-level testbench does not build under Verilator in 23 GB of memory. Its package imports ``bfec_tx_frame``, ``bfec_chan_awgn`` and ``bfec_rx_pop_frame`` with output arrays of 244,096 to 294,912 elements, whose copy-back Verilator writes one element per line (63 MB of C++ in three files), and its scoreboard class adds 4 MB more. At ``-O0`` with two jobs the build left less than 1.5 GB of 23 GB free while it compiled the group that holds the scoreboard, and we stopped it. With one group per job, a group of 79 MB had taken over 17 GB in one gcc process. The testbench needs to keep frames on the C side and pass one input word or one output beat over DPI at a time, as ``dv/units/tx/tb_tx.c`` does, before the test plan's cover points can be measured.
+Two faults of the window bench made it differ under Verilator, and both were in the bench:
+
+- The pulse inputs were cleared by nonblocking assignments right after the clock edge (``idle_inputs``) and set again by nonblocking assignments of the block driver in the same time step. Verilator does not always apply two such writes from one process in the order they ran, so the clear won and every input pulse after the first was lost. The bench now clears the pulses with blocking writes 0.1 ns after the edge, and each input has one nonblocking write per edge.
+- The ``storm`` case forced and released ``u_dut.query_bit``, a variable driven through an output port. On release Verilator keeps a variable at its forced value until the process that drives it runs again, while the simulator and Icarus restore the driver at once. The force lasted one cycle longer under Verilator, which gave ten more stale decodes (one per decoder) and five more unreplayed codes (420 and 102 against 410 and 97). A bench of a few lines shows the same difference. The case now forces the commit stage's input port ``i_query_bit``, a net, and both simulators count 410 and 97.
+
+The top-level testbench passed whole frames over DPI, with arrays of 244,096 to 294,912 elements, whose copy-back Verilator writes one element per line (63 MB of C++). It now keeps each frame in a C wrapper of the model (``dv/tb/bfec_tb.c``) and passes one 64-bit payload word, one line word or one output beat per call. The scoreboard compared whole frames with ``==`` on a 239-beat array, which Verilator unrolled into a 31,000-line function, and now compares them by bit distance. The testbench then makes about 250 MB of C++, mostly the design, compiled in sixteen groups.
