@@ -58,8 +58,7 @@ Variables of the make target: ``COV_UNITS`` (the benches, every unit bench and `
 Results
 -------
 
-The figures below were taken on the eight-core machine shared with other jobs, from the per-bench targets of ``make coverage`` (``make coverage-<bench>``) followed by ``make coverage-report``, because the whole target did not fit in the time we had (see "Benches under Verilator"). Every unit bench ran in full, except that of the inner decoder, of which only ``ldpc-pkg`` ran. Of the 34 top-level cases, 19 ran (``noise-free``, ``bp-full``, ``slip``, ``burst-rows``, ``los-relock``, ``crossing-decodes``, ``align-like``, ``los-midframe``, ``outer-burst``, ``circulant-bursts``, ``counters``, ``apb-access``, ``rx-disable``, ``rx-abort``, ``reset-midtraffic``, ``irq-loss``, ``loopback``, ``tx-restart`` and ``tx-cut``), and the AWGN, gap, duty, budget and remaining burst and loopback cases did not. Every case that ran passed.
-
+The figures below were taken on the eight-core machine shared with other jobs, from the per-bench targets of ``make coverage`` (``make coverage-<bench>``) followed by ``make coverage-report``, because the whole target did not fit in the time we had (see "Benches under Verilator"). Every unit bench ran in full, except that of the inner decoder, of which only ``ldpc-pkg`` ran. Of the 34 top-level cases, 28 ran. The known failure ``circulant-burst`` failed as under the simulator, and the other 27 passed. ``full-rate``, ``bp-937``, ``gaps-random`` and the three AWGN cases did not run. 
 .. list-table::
    :header-rows: 1
 
@@ -134,11 +133,11 @@ In the run above the bins were hit as follows.
      - Bins hit
      - Missed
    * - ``cg_run``
-     - 8 of 11
-     - gap patterns random and duty, ``tready`` random (their cases did not run)
+     - 9 of 11
+     - gap pattern random and ``tready`` random (``gaps-random`` did not run)
    * - ``cg_impairment``
-     - 31 of 50
-     - kind 4 (position list, whose cases did not run) and 18 crosses of kind and placement, several of which the kind excludes (a weak codeword lies inside one codeword)
+     - 33 of 50
+     - kind 4 (position list), used only by the known failure ``circulant-burst``, which writes no coverage file, and 16 crosses of kind and placement, several of which the kind excludes (a weak codeword lies inside one codeword)
    * - ``cg_beat``
      - 8 of 8
      -

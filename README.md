@@ -72,5 +72,5 @@ Synthesis, layout and equivalence results are in `doc/implementation.rst`. Every
 - The pre-FEC BER register counts corrections where they happen, about six frames ahead of the output frames that close its window.
 - `make synth` of the whole block has not been run: the units add up to about 5.8 million cells, and the window alone needed 14.5 GiB of the machine's 24 GB. The units are synthesized one at a time instead.
 - `bfec_tx`, `bfec_handoff`, `bfec_framer`, `bfec_ldpc_dec` and `bfec_sc_window` (0.3 to 2.8 million cells each) have not been laid out, and the design cannot be built at a reduced size. Their placement estimates leave 1 to 71 ps of slack, and with an ideal clock the window's commit-to-queue path misses by 645 ps and the inner decoder's minimum tree by 278 ps, so those paths are the timing risk.
-- Coverage (`make coverage`) met the 90% line and branch target in every unit and in total, with 2,592 of 2,594 lines (99.9%) and 978 of 981 branches (99.7%) by Verilator's coarse block and arm points, in a run without the inner decoder's own bench and with 19 of the 34 top-level cases. The five points left are in the window's commit stage. 72 of 104 cover bins were hit, and the missed ones are listed in `doc/coverage.rst`. The whole target and `.ci/run` have not been timed, and with the top-level build and cases the coverage step is expected to take CI past half an hour.
+- Coverage (`make coverage`) met the 90% line and branch target in every unit and in total, with 2,592 of 2,594 lines (99.9%) and 978 of 981 branches (99.7%) by Verilator's coarse block and arm points, in a run without the inner decoder's own bench and with 28 of the 34 top-level cases. The five points left are in the window's commit stage. 75 of 104 cover bins were hit, and the missed ones are listed in `doc/coverage.rst`. The whole target and `.ci/run` have not been timed, and with the top-level build and cases the coverage step is expected to take CI past half an hour.
 - The synthesized netlist has not run a top-level test, because no full netlist exists. The gate-level reset check from unknown state has run on `bfec_regs` only (`make gls-reset-bfec_regs`).
