@@ -58,7 +58,8 @@ Variables of the make target: ``COV_UNITS`` (the benches, every unit bench and `
 Results
 -------
 
-The figures below were taken on the eight-core machine shared with other jobs, from the per-bench targets of ``make coverage`` (``make coverage-<bench>``) followed by ``make coverage-report``, because the whole target did not fit in the time we had (see "Benches under Verilator"). Every unit bench ran in full, except that of the inner decoder, of which only ``ldpc-pkg`` ran. Of the 34 top-level cases, 28 ran. The known failure ``circulant-burst`` failed as under the simulator, and the other 27 passed. ``full-rate``, ``bp-937``, ``gaps-random`` and the three AWGN cases did not run. 
+The figures below were taken on the eight-core machine shared with other jobs, from the per-bench targets of ``make coverage`` (``make coverage-<bench>``) followed by ``make coverage-report``, because the whole target did not fit in the time we had (see "Benches under Verilator"). Every unit bench ran in full, except that of the inner decoder, of which only ``ldpc-pkg`` ran. Of the 34 top-level cases, 28 ran. The known failure ``circulant-burst`` failed as under the simulator, and the other 27 passed. ``full-rate``, ``bp-937``, ``gaps-random`` and the three AWGN cases did not run.
+
 .. list-table::
    :header-rows: 1
 
