@@ -10,12 +10,19 @@ TOP_TB_SRC := $(wildcard dv/tb/*.sv) $(TOP_TB_F)
 MODEL_SO ?= $(BUILD)/model/libbfec_model.so
 TOP_LONG_FRAMES ?= 40
 TOP_ARGS ?=
+TOP_BUILD := $(BUILD)/top
+TOP_TB_SO := $(TOP_BUILD)/libbfec_tb.so
+
+$(TOP_TB_SO): dv/tb/bfec_tb.c $(MODEL_SO) $(MODEL_DIR)/bfec_model.h
+	@mkdir -p $(TOP_BUILD)
+	gcc $(MODEL_CFLAGS) -I$(MODEL_DIR) -shared -o $@ $< $(MODEL_LINK)
 
 # $(call top_test,CASE,SEED)
 define top_test
 .PHONY: test-top-$(1)
-test-top-$(1): $(MODEL_SO) $(TOP_TB_SRC)
+test-top-$(1): $(MODEL_SO) $(TOP_TB_SO) $(TOP_TB_SRC)
 	@$$(RUN) top-$(1) $$(call sim_run,bfec_tb,$(2),-f $(TOP_TB_F) $$(call sim_dpi,$(MODEL_SO)) \
+	  $$(call sim_dpi,$(TOP_TB_SO)) \
 	  $$(call sim_random_state,$(2),bfec_top) +test=$(1) +long_frames=$(TOP_LONG_FRAMES) $$(TOP_ARGS))
 TEST_TARGETS += test-top-$(1)
 endef
@@ -25,7 +32,7 @@ TOP_CASES := noise-free:11 awgn-1e3:12 awgn-5e3:13 awgn-1e2:14 gaps-random:15 \
   slip:31 burst-rows:32 los-relock:33 crossing-decodes:34 align-like:35 \
   los-midframe:41 outer-burst:42 circulant-bursts:43 \
   first-codeword-burst:51 circulant-burst:52 start-field-burst:53 row-burst:54 \
-  counters:61 apb-access:62 rx-disable:63 reset-midtraffic:64 irq-loss:65 \
+  counters:61 apb-access:62 rx-disable:63 reset-midtraffic:64 irq-loss:65 rx-abort:66 \
   loopback:71 loopback-awgn:72 tx-restart:73 tx-align-like:74 tx-cut:75
 TOP_CASES += reset-one-cycle:67 ber-step:68 x-start:69 tx-counters:76 tx-reset:77
 

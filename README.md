@@ -36,10 +36,10 @@ Bradawl-FEC is a 400 Gb/s forward-error-correction decoder and framer for a cohe
 The test command, which CI runs through `.ci/run`, is
 
 ```
-make lint elab formal mutants test
+make lint elab formal mutants coverage test
 ```
 
-`make lint` runs Verilator with `-Wall` and slang on the whole design, and `make elab` reads it for synthesis and refuses latches, loops, undriven and multiply driven nets. `make formal` runs the SymbiYosys proofs and `make mutants` the mutant table. `make test` runs every unit and top-level test and ends with a count of passes and failures. A test listed in `dv/known_failures.txt` still runs and is counted as failed, but does not fail the suite. `make perf` runs the accuracy targets in the C model (about 12 minutes on 8 cores), and `make coverage` measures line and branch coverage under Verilator. The tools, their versions and the step each runs are listed in `tools/README.rst`.
+`make lint` runs Verilator with `-Wall` and slang on the whole design, and `make elab` reads it for synthesis and refuses latches, loops, undriven and multiply driven nets. `make formal` runs the SymbiYosys proofs and `make mutants` the mutant table. `make test` runs every unit and top-level test and ends with a count of passes and failures. A test listed in `dv/known_failures.txt` still runs and is counted as failed, but does not fail the suite. `make coverage` runs the unit benches and the top-level cases again under Verilator, reports line and branch coverage of every unit and of the whole RTL with the cover points of the test plan, and fails when a unit or the total misses 90%. `make perf` runs the accuracy targets in the C model (about 12 minutes on 8 cores). The tools, their versions and the step each runs are listed in `tools/README.rst`.
 
 ## Measured results
 
@@ -73,5 +73,5 @@ Synthesis, layout and equivalence results are in `doc/implementation.rst`. Every
 - The pre-FEC BER window is counted in frames at the handoff, so its inner corrections are exactly those of its frames, but staircase flips and outer corrections are added when they happen, up to about six frames later. Those of a window's last frames count in the next window.
 - `make synth` of the whole block has not been run: the units add up to about 5.8 million cells, and the window alone needed 14.5 GiB of the machine's 24 GB. The units are synthesized one at a time instead.
 - `bfec_tx`, `bfec_handoff`, `bfec_framer`, `bfec_ldpc_dec` and `bfec_sc_window` (0.3 to 2.8 million cells each) have not been laid out. Of these only the inner decoder can be built at a reduced size, or as modules that synthesize alone (`doc/arch/ldpc.rst`). Their placement estimates leave 1 to 71 ps of slack, and with an ideal clock the window's commit-to-queue path misses by 645 ps, so that path is the timing risk. The inner decoder's minimum tree, which missed by 278 ps with an ideal clock, now spans two register stages. The whole decoder has not been synthesized since that change.
-- Coverage (`make coverage`, not part of CI, and failing while the window bench fails under Verilator) measures 99.8% of lines and 99.6% of branches over eight units, by Verilator's coarse block and arm points. The window is not measured, because its bench stops on its first error under Verilator while it passes in the simulator, and the top-level testbench with its cover points is not run under Verilator. One arm of the output stage (a receive disable meeting a stalled packet) has no case. Details in `doc/coverage.rst`.
+- Coverage (`make coverage`) met the 90% line and branch target in every unit and in total, with 2,592 of 2,594 lines (99.9%) and 978 of 981 branches (99.7%) by Verilator's coarse block and arm points, in a run without the inner decoder's own bench and with 28 of the 34 top-level cases. The five points left are in the window's commit stage. 75 of 104 cover bins were hit, and the missed ones are listed in `doc/coverage.rst`. The whole target and `.ci/run` have not been timed, and with the top-level build and cases the coverage step is expected to take CI past half an hour.
 - The synthesized netlist has not run a top-level test, because no full netlist exists. The gate-level reset check from unknown state has run on `bfec_regs` only (`make gls-reset-bfec_regs`).
