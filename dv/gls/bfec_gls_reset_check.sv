@@ -1,0 +1,60 @@
+// Clock, reset and known-value check shared by the gate-level reset benches.
+module bfec_gls_reset_check #(
+    parameter int unsigned WIDTH = 1,
+    parameter string NAMES = "",  // control outputs, most significant first
+    parameter int unsigned RESET_CYCLES = 4,
+    parameter int unsigned IDLE_CYCLES = 16
+) (
+    output logic             o_clk,
+    output logic             o_rst_n,
+    output logic             o_idle,    // reset released, control inputs idle
+    input  logic [WIDTH-1:0] i_control
+);
+
+  localparam realtime CLOCK_PERIOD = 2.083ns;
+
+  int unsigned checks = 0;
+  int unsigned errors = 0;
+
+  initial begin
+    o_clk = 1'b0;
+    forever #(CLOCK_PERIOD / 2) o_clk = ~o_clk;
+  end
+
+  task automatic check_control(input string phase);
+    logic [WIDTH-1:0] unknown;
+    for (int unsigned bit_index = 0; bit_index < WIDTH; bit_index++) begin
+      unknown[bit_index] = $isunknown(i_control[bit_index]);
+    end
+    checks++;
+    if (unknown != '0) begin
+      errors++;
+      $error("%s: unknown control outputs (%s) = %b at %t", phase, NAMES, unknown, $realtime);
+    end
+  endtask
+
+  // Reset is held with every input unknown and released with the control inputs idle,
+  // while data inputs stay unknown. Outputs are sampled a quarter period after each edge.
+  initial begin
+    o_rst_n = 1'b0;
+    o_idle  = 1'b0;
+    repeat (RESET_CYCLES) @(posedge o_clk);
+    #(CLOCK_PERIOD / 4);
+    check_control("in reset");
+
+    o_idle  = 1'b1;
+    o_rst_n = 1'b1;
+    repeat (IDLE_CYCLES) begin
+      @(posedge o_clk);
+      #(CLOCK_PERIOD / 4);
+      check_control("after reset");
+    end
+
+    if (checks == 0 || errors != 0) begin
+      $fatal(1, "reset check failed: %0d of %0d checks", errors, checks);
+    end
+    $display("TEST PASSED: %0d checks, control outputs known from the end of reset", checks);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,64 @@
+// Reset check of the handoff netlist from unknown state.
+module bfec_handoff_reset_tb;
+  import bfec_pkg::*;
+
+  logic clk;
+  logic rst_n;
+  logic idle;
+
+  rx_cfg_t i_cfg;
+  logic i_valid;
+  word_tag_t i_tag;
+  logic i_eos;
+  ldpc_cw_t [CW_PER_CYCLE-1:0] i_cw;
+  logic o_blk_start;
+  blk_info_t o_blk_info;
+  logic o_blk_done;
+  logic o_eos;
+  logic o_tile_valid;
+  tile_wr_t o_tile;
+  logic [ROWS_PER_CYCLE-1:0] o_rsyn_valid;
+  row_syn_t [ROWS_PER_CYCLE-1:0] o_rsyn;
+  logic o_csyn_valid;
+  col_syn_t o_csyn;
+  logic [$clog2(CW_PER_CYCLE*INNER_K+1)-1:0] o_ev_inner_corr;
+
+  // IDLE INPUTS
+  assign i_cfg   = idle ? RX_CFG_DEF : 'x;
+  assign i_valid = idle ? 1'b0 : 1'bx;
+  assign i_eos   = idle ? 1'b0 : 1'bx;
+
+  bfec_handoff u_dut (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_cfg(i_cfg),
+      .i_valid(i_valid),
+      .i_tag(i_tag),
+      .i_eos(i_eos),
+      .i_cw(i_cw),
+      .o_blk_start(o_blk_start),
+      .o_blk_info(o_blk_info),
+      .o_blk_done(o_blk_done),
+      .o_eos(o_eos),
+      .o_tile_valid(o_tile_valid),
+      .o_tile(o_tile),
+      .o_rsyn_valid(o_rsyn_valid),
+      .o_rsyn(o_rsyn),
+      .o_csyn_valid(o_csyn_valid),
+      .o_csyn(o_csyn),
+      .o_ev_inner_corr(o_ev_inner_corr)
+  );
+
+  bfec_gls_reset_check #(
+      .WIDTH(5 + ROWS_PER_CYCLE + $bits(o_ev_inner_corr)),
+      .NAMES("blk_start blk_done eos tile_valid csyn_valid rsyn_valid ev_inner_corr")
+  ) u_check (
+      .o_clk(clk),
+      .o_rst_n(rst_n),
+      .o_idle(idle),
+      .i_control({
+        o_blk_start, o_blk_done, o_eos, o_tile_valid, o_csyn_valid, o_rsyn_valid, o_ev_inner_corr
+      })
+  );
+
+endmodule
