@@ -36,21 +36,64 @@ unit_dir_bfec_sc_window := window
 unit_extra_bfec_sc_window := rtl/bch/bch.f
 unit_filelists = rtl/common.f $(unit_extra_$(1)) rtl/$(unit_dir_$(1))/$(unit_dir_$(1)).f
 
+# Units that bfec_top instantiates
+TOP_UNITS := bfec_framer bfec_ldpc_dec bfec_handoff bfec_sc_window bfec_outer_dec bfec_rx_out \
+  bfec_regs bfec_tx
+TOP_INSTANCES := u_framer u_ldpc_dec u_handoff u_sc_window u_outer_dec u_rx_out u_regs u_tx
+
+# Sub-module tops, their file lists and parameters come from syn/modules.mk.
+include syn/modules.mk
+SYN_BLOCKS := $(SYN_UNITS) $(SUB_MODULES)
+block_filelists = $(if $(filter $(1),$(SYN_UNITS)),$(call unit_filelists,$(1)),$(module_filelists_$(1)))
+block_params = $(module_params_$(1))
+block_sources = $(call block_filelists,$(1)) $(shell grep -hv '^-f' $(call block_filelists,$(1)))
+block_netlist = $(SYN_BUILD)/$(1)/$(1).v
+
 # SYNTHESIS
-# $(call gatesyn_run,TOP,FILELISTS,OUT)
-gatesyn_run = mkdir -p $(3) && \
+# $(call gatesyn_run,TOP,FILELISTS,OUT,PARAMETERS,BLACKBOXES)
+gatesyn_run = rm -f $(3)/$(1).v && mkdir -p $(3) && \
   SYN_TOP='$(1)' SYN_FILELISTS='$(2)' SYN_SDC='$(abspath $(SYN_SDC))' \
   SYN_LIBS='$(ASAP7_SS_LIBS) $(ASAP7_MACRO_LIBS)' SYN_DONT_USE='$(ASAP7_DONT_USE)' \
+  SYN_PARAMS='$(4)' SYN_BLACKBOXES='$(5)' \
   SYN_OUT='$(3)' SYN_THREADS='$(SYN_THREADS)' TMPDIR=/tmp \
   /usr/bin/time -v gatesyn tools/synth.tcl > $(3)/synth.log 2>&1; \
-  rc=$$?; grep -E 'FLOW-04[0-2]|PROOF-001|Maximum resident' $(3)/synth.log; exit $$rc
+  rc=$$?; grep -E 'FLOW-04[0-2]|PROOF-001|Maximum resident|Elapsed' $(3)/synth.log; exit $$rc
 
-.PHONY: synth $(addprefix synth-,$(SYN_UNITS))
-synth:
-	$(call gatesyn_run,bfec_top,rtl/bfec.f,$(SYN_BUILD)/bfec_top)
+# A netlist is built again only when its sources, the constraints or the script change.
+define block_synth_rule
+$(call block_netlist,$(1)): $(call block_sources,$(1)) $(SYN_SDC) tools/synth.tcl syn/modules.mk
+	$$(call gatesyn_run,$(1),$(call block_filelists,$(1)),$(SYN_BUILD)/$(1),$(call block_params,$(1)),)
 
-$(addprefix synth-,$(SYN_UNITS)): synth-%:
-	$(call gatesyn_run,$*,$(call unit_filelists,$*),$(SYN_BUILD)/$*)
+synth-$(1): $(call block_netlist,$(1))
+endef
+$(foreach block,$(SYN_BLOCKS),$(eval $(call block_synth_rule,$(block))))
+
+.PHONY: synth $(addprefix synth-,$(SYN_BLOCKS))
+
+# The full design is built bottom-up: every unit alone, then bfec_top with the units as black
+# boxes, linked over the unit netlists as they are and timed as a whole.
+TOP_BUILD := $(SYN_BUILD)/bfec_top
+TOP_NETLISTS := $(TOP_BUILD)/bfec_top.v $(foreach unit,$(TOP_UNITS),$(call block_netlist,$(unit)))
+
+$(TOP_BUILD)/bfec_top.v: rtl/top/bfec_top.sv rtl/common.f $(SYN_SDC) tools/synth.tcl
+	$(call gatesyn_run,bfec_top,$(RTL_F),$(TOP_BUILD),,$(TOP_UNITS))
+
+synth: $(TOP_NETLISTS)
+	mkdir -p $(TOP_BUILD)/linked
+	printf '%s\n' $(TOP_NETLISTS) > $(TOP_BUILD)/netlists.f
+	SYN_TOP=bfec_top SYN_NETLISTS='$(TOP_NETLISTS)' SYN_INSTANCES='$(TOP_INSTANCES)' SYN_SDC='$(abspath $(SYN_SDC))' \
+	  SYN_LIBS='$(ASAP7_SS_LIBS) $(ASAP7_MACRO_LIBS)' SYN_OUT='$(TOP_BUILD)/linked' \
+	  SYN_THREADS='$(SYN_THREADS)' TMPDIR=/tmp \
+	  /usr/bin/time -v gatesyn tools/time_top.tcl > $(TOP_BUILD)/linked/time.log 2>&1; \
+	  rc=$$?; grep -E '^ERROR|Maximum resident|Elapsed' $(TOP_BUILD)/linked/time.log; \
+	  [ $$rc -eq 0 ] || exit $$rc
+	@for unit in $(TOP_UNITS); do \
+	  printf '%-16s ' $$unit; grep -h 'FLOW-040' $(SYN_BUILD)/$$unit/synth.log | cut -c 16-; \
+	done
+	@cat $(TOP_BUILD)/linked/slack.txt $(TOP_BUILD)/linked/area.txt
+	@echo 'worst paths between units:'
+	@sed -n 's/^Endpoint \(.*\), slack \([-0-9.]*\), from \(.*\)/\2 \3 -> \1/p' \
+	  $(TOP_BUILD)/linked/crossing.txt | sort -g | head -n 5
 
 # LAYOUT
 # The stock flow runs with laypnr in place of openroad and takes the netlist above as it
@@ -63,7 +106,7 @@ pnr_results = $(PNR_BUILD)/$(1)/results/asap7/$(1)/base
 pnr_reports = $(PNR_BUILD)/$(1)/reports/asap7/$(1)/base
 pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(PNR_BUILD)/$(1) DESIGN_NAME=$(1) \
-  SYNTH_NETLIST_FILES=$(SYN_BUILD)/$(1)/$(1).v OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) \
+  SYNTH_NETLIST_FILES=$(call block_netlist,$(1)) OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) \
   -o $(call pnr_results,$(1))/1_2_yosys.v -o $(call pnr_results,$(1))/1_2_yosys.sdc
 
 # $(call pnr_run,UNIT): place, route, time both corners, then refuse a negative slack,
@@ -71,7 +114,7 @@ pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 define pnr_run
 rm -rf $(PNR_BUILD)/$(1)
 mkdir -p $(call pnr_results,$(1))
-cp $(SYN_BUILD)/$(1)/$(1).v $(call pnr_results,$(1))/1_2_yosys.v
+cp $(call block_netlist,$(1)) $(call pnr_results,$(1))/1_2_yosys.v
 cp $(SYN_SDC) $(call pnr_results,$(1))/1_2_yosys.sdc
 $(call pnr_flow,$(1)) finish > $(PNR_BUILD)/$(1)/flow.log 2>&1
 $(call pnr_flow,$(1)) run RUN_SCRIPT=$(abspath syn/report_corners.tcl) \
@@ -99,8 +142,9 @@ mkdir -p $(call eq_dir,$(1))/in
 cp $(call pnr_results,$(1))/6_final.v $(call eq_dir,$(1))/in/net.v
 cp -r $(SYN_BUILD)/$(1)/stages $(call eq_dir,$(1))/in/stages
 gatesyn ref --top $(1) $(addprefix --lib ,$(ASAP7_SS_LIBS) $(ASAP7_MACRO_LIBS)) \
+  $(addprefix -G ,$(call block_params,$(1))) \
   -o $(call eq_dir,$(1))/in/ref.v --findings $(call eq_dir,$(1))/in/ref.findings \
-  $(addprefix -f ,$(call unit_filelists,$(1))) > $(call eq_dir,$(1))/ref.log 2>&1
+  $(addprefix -f ,$(call block_filelists,$(1))) > $(call eq_dir,$(1))/ref.log 2>&1
 printf '%s\n' \
   "input_paths:" \
   "  - ['in/ref.v', 'in/ref.v.boxes']" \
@@ -120,25 +164,51 @@ cd $(call eq_dir,$(1)) && eqcheck --config job.yaml > run.log 2>&1; rc=$$?; \
   grep -h 'Verdict' run.log | cut -c 1-120; exit $$rc
 endef
 
-.PHONY: pnr $(addprefix pnr-,$(SYN_UNITS)) $(addprefix eq-,$(SYN_UNITS))
+.PHONY: pnr $(addprefix pnr-,$(SYN_BLOCKS)) $(addprefix eq-,$(SYN_BLOCKS))
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 
-$(addprefix pnr-,$(SYN_UNITS)): pnr-%: synth-%
+# A unit laid out whole also leaves reset known on its routed netlist.
+$(addprefix pnr-,$(SYN_BLOCKS)): pnr-%: synth-%
 	$(call pnr_run,$*)
 	$(call eq_run,$*)
+	$(if $(filter $*,$(SYN_UNITS)),$(call gls_reset_run,$*,$(call pnr_results,$*)/6_final.v,$(PNR_BUILD)/$*/gls))
 
-$(addprefix eq-,$(SYN_UNITS)): eq-%:
+$(addprefix eq-,$(SYN_BLOCKS)): eq-%:
 	$(call eq_run,$*)
 
-# GATE-LEVEL RESET CHECK
-# The netlist runs without timing, from unknown flops and inputs, on the platform's cell models.
+# GATE-LEVEL SIMULATION
+# The netlist runs without timing on the platform's cell models, from unknown flops.
 GLS_CELL_MODELS := $(addprefix -v ,$(ASAP7_CELL_MODELS))
+GLS_PACKAGES := rtl/common/bfec_pkg.sv rtl/common/bfec_gf_pkg.sv rtl/common/bfec_ldpc_pkg.sv
+gls_reset_sources_bfec_regs := rtl/regs/bfec_regs_map_pkg.sv dv/gls/bfec_regs_reset_tb.sv
+gls_reset_sources = $(or $(gls_reset_sources_$(1)),dv/gls/bfec_gls_reset_check.sv dv/gls/$(1)_reset_tb.sv)
 
-.PHONY: gls-reset-bfec_regs
-gls-reset-bfec_regs: synth-bfec_regs
-	mkdir -p $(SYN_BUILD)/bfec_regs/gls
-	$(call sim_run,bfec_regs_reset_tb,1,-nospecify rtl/common/bfec_pkg.sv \
-	  rtl/regs/bfec_regs_map_pkg.sv $(SYN_BUILD)/bfec_regs/bfec_regs.v \
-	  dv/gls/bfec_regs_reset_tb.sv $(GLS_CELL_MODELS)) > $(SYN_BUILD)/bfec_regs/gls/reset.log 2>&1; \
-	  rc=$$?; tail -n 3 $(SYN_BUILD)/bfec_regs/gls/reset.log; \
-	  [ $$rc -eq 0 ] && grep -q '^TEST PASSED' $(SYN_BUILD)/bfec_regs/gls/reset.log
+# $(call gls_reset_run,TOP,NETLISTS,OUT): pass only on exit 0 and the line TEST PASSED.
+define gls_reset_run
+mkdir -p $(3)
+$(call sim_run,$(1)_reset_tb,1,-nospecify -f $(MACRO_F) $(GLS_PACKAGES) $(2) \
+  $(call gls_reset_sources,$(1)) $(GLS_CELL_MODELS)) > $(3)/reset.log 2>&1; \
+  rc=$$?; tail -n 3 $(3)/reset.log; [ $$rc -eq 0 ] && grep -q '^TEST PASSED' $(3)/reset.log
+endef
+
+.PHONY: $(addprefix gls-reset-,$(SYN_UNITS) bfec_top) $(addprefix gls-reset-routed-,$(SYN_UNITS))
+$(addprefix gls-reset-,$(SYN_UNITS)): gls-reset-%: synth-%
+	$(call gls_reset_run,$*,$(call block_netlist,$*),$(SYN_BUILD)/$*/gls)
+
+$(addprefix gls-reset-routed-,$(SYN_UNITS)): gls-reset-routed-%:
+	$(call gls_reset_run,$*,$(call pnr_results,$*)/6_final.v,$(PNR_BUILD)/$*/gls)
+
+gls-reset-bfec_top: $(TOP_NETLISTS)
+	$(call gls_reset_run,bfec_top,$(TOP_NETLISTS),$(TOP_BUILD)/gls)
+
+# The top-level noise-free case on the linked netlist, checked against the model as in RTL.
+GLS_TOP_SEED := 11
+.PHONY: gls-top-noise-free
+gls-top-noise-free: $(TOP_NETLISTS) $(MODEL_SO)
+	mkdir -p $(TOP_BUILD)/gls
+	/usr/bin/time -v $(call sim_run,bfec_tb,$(GLS_TOP_SEED),-nospecify -f $(MACRO_F) \
+	  $(GLS_PACKAGES) $(TOP_NETLISTS) $(shell grep "^dv/" $(TOP_TB_F)) $(GLS_CELL_MODELS) \
+	  $(call sim_dpi,$(MODEL_SO)) $(call sim_random_state,$(GLS_TOP_SEED),bfec_top) \
+	  +test=noise-free) > $(TOP_BUILD)/gls/noise-free.log 2>&1; \
+	  rc=$$?; grep -E 'TEST PASSED|Error|Maximum resident|Elapsed' $(TOP_BUILD)/gls/noise-free.log | head; \
+	  [ $$rc -eq 0 ] && grep -q '^TEST PASSED' $(TOP_BUILD)/gls/noise-free.log

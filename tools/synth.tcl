@@ -34,7 +34,14 @@ set sources {}
 foreach list_file $env(SYN_FILELISTS) {
   lappend sources {*}[expand_filelist $list_file]
 }
-read_rtl -top $top -ignore_assertions {*}$sources
+set options {}
+foreach setting $env(SYN_PARAMS) {
+  lappend options -parameter $setting
+}
+foreach module $env(SYN_BLACKBOXES) {
+  lappend options -blackbox $module
+}
+read_rtl -top $top -ignore_assertions {*}$options {*}$sources
 
 # Registers keep the polarity of the RTL, which eqcheck relies on to match them.
 set_design_rules -same_polarity
