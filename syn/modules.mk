@@ -1,11 +1,11 @@
 # Sub-module tops laid out alone: file lists and parameter overrides (NAME=VALUE)
-SUB_MODULES := bfec_sc_win_drain bfec_sc_win_rec bfec_sc_win_mem
+WINDOW_PARTS := bfec_sc_win_sched bfec_sc_win_syn bfec_sc_win_rec bfec_sc_win_commit \
+  bfec_sc_win_track bfec_sc_win_dq bfec_sc_win_flip bfec_sc_win_mem bfec_sc_win_drain
+SUB_MODULES := $(WINDOW_PARTS)
 
-module_filelists_bfec_sc_win_drain := rtl/common.f rtl/window/window.f
-module_params_bfec_sc_win_drain :=
+$(foreach part,$(WINDOW_PARTS),$(eval module_filelists_$(part) := rtl/common.f rtl/window/window.f))
 
-module_filelists_bfec_sc_win_rec := rtl/common.f rtl/window/window.f
-module_params_bfec_sc_win_rec :=
-
-module_filelists_bfec_sc_win_mem := rtl/common.f rtl/window/window.f
-module_params_bfec_sc_win_mem :=
+# UNITS BUILT FROM PARTS
+# The window is too large to synthesize whole with headroom on a 24 GB machine, so its parts
+# are synthesized alone and joined under its own top.
+unit_parts_bfec_sc_window := $(WINDOW_PARTS) bfec_bch_dec
