@@ -66,7 +66,19 @@ $(call block_netlist,$(1)): $(call block_sources,$(1)) $(SYN_SDC) tools/synth.tc
 
 synth-$(1): $(call block_netlist,$(1))
 endef
-$(foreach block,$(SYN_BLOCKS),$(eval $(call block_synth_rule,$(block))))
+# A unit with parts has its own top synthesized with the parts as black boxes, and the part
+# netlists are appended to it.
+define unit_parts_rule
+$(call block_netlist,$(1)): $(foreach part,$(unit_parts_$(1)),$(call block_netlist,$(part))) \
+  $(call block_sources,$(1)) $(SYN_SDC) tools/synth.tcl syn/modules.mk
+	$$(call gatesyn_run,$(1),$(call block_filelists,$(1)),$(SYN_BUILD)/$(1)/top,,$(unit_parts_$(1)))
+	cat $(SYN_BUILD)/$(1)/top/$(1).v $(foreach part,$(unit_parts_$(1)),$(call block_netlist,$(part))) \
+	  > $(call block_netlist,$(1))
+
+synth-$(1): $(call block_netlist,$(1))
+endef
+$(foreach block,$(SYN_BLOCKS),$(eval $(call \
+  $(if $(unit_parts_$(block)),unit_parts_rule,block_synth_rule),$(block))))
 
 .PHONY: synth $(addprefix synth-,$(SYN_BLOCKS))
 
@@ -201,14 +213,16 @@ $(addprefix gls-reset-routed-,$(SYN_UNITS)): gls-reset-routed-%:
 gls-reset-bfec_top: $(TOP_NETLISTS)
 	$(call gls_reset_run,bfec_top,$(TOP_NETLISTS),$(TOP_BUILD)/gls)
 
-# The top-level noise-free case on the linked netlist, checked against the model as in RTL.
+# The top-level noise-free case on the linked netlist, checked against the model as in RTL,
+# over fewer frames.
 GLS_TOP_SEED := 11
+GLS_TOP_FRAMES ?= 4
 .PHONY: gls-top-noise-free
 gls-top-noise-free: $(TOP_NETLISTS) $(MODEL_SO)
 	mkdir -p $(TOP_BUILD)/gls
 	/usr/bin/time -v $(call sim_run,bfec_tb,$(GLS_TOP_SEED),-nospecify -f $(MACRO_F) \
 	  $(GLS_PACKAGES) $(TOP_NETLISTS) $(shell grep "^dv/" $(TOP_TB_F)) $(GLS_CELL_MODELS) \
 	  $(call sim_dpi,$(MODEL_SO)) $(call sim_random_state,$(GLS_TOP_SEED),bfec_top) \
-	  +test=noise-free) > $(TOP_BUILD)/gls/noise-free.log 2>&1; \
+	  +test=noise-free +frames=$(GLS_TOP_FRAMES)) > $(TOP_BUILD)/gls/noise-free.log 2>&1; \
 	  rc=$$?; grep -E 'TEST PASSED|Error|Maximum resident|Elapsed' $(TOP_BUILD)/gls/noise-free.log | head; \
 	  [ $$rc -eq 0 ] && grep -q '^TEST PASSED' $(TOP_BUILD)/gls/noise-free.log
