@@ -1,11 +1,17 @@
 # Sub-module tops laid out alone: file lists and parameter overrides (NAME=VALUE)
 WINDOW_PARTS := bfec_sc_win_sched bfec_sc_win_syn bfec_sc_win_rec bfec_sc_win_commit \
-  bfec_sc_win_track bfec_sc_win_dq bfec_sc_win_flip bfec_sc_win_mem bfec_sc_win_drain
+  bfec_sc_win_track bfec_sc_win_dq bfec_sc_win_mem bfec_sc_win_drain
 SUB_MODULES := $(WINDOW_PARTS)
 
 $(foreach part,$(WINDOW_PARTS),$(eval module_filelists_$(part) := rtl/common.f rtl/window/window.f))
 
+# LAYOUT SETTINGS BY MODULE
+# The window parts have thousands of pins on a small core, so pins take every track.
+$(foreach part,$(WINDOW_PARTS),$(eval module_layout_$(part) := \
+  PLACE_PINS_ARGS='-min_distance 1 -min_distance_in_tracks'))
+
 # UNITS BUILT FROM PARTS
 # The window is too large to synthesize whole with headroom on a 24 GB machine, so its parts
-# are synthesized alone and joined under its own top.
+# are synthesized alone and joined under its own top. The flip logic has no clock and is
+# built with the top.
 unit_parts_bfec_sc_window := $(WINDOW_PARTS) bfec_bch_dec
