@@ -119,6 +119,7 @@ pnr_reports = $(PNR_BUILD)/$(1)/reports/asap7/$(1)/base
 pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(PNR_BUILD)/$(1) DESIGN_NAME=$(1) \
   SYNTH_NETLIST_FILES=$(call block_netlist,$(1)) OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) \
+  $(module_layout_$(1)) \
   -o $(call pnr_results,$(1))/1_2_yosys.v -o $(call pnr_results,$(1))/1_2_yosys.sdc
 
 # $(call pnr_run,UNIT): place, route, time both corners, then refuse a negative slack,
