@@ -15,3 +15,12 @@ $(foreach part,$(WINDOW_PARTS),$(eval module_layout_$(part) := \
 # are synthesized alone and joined under its own top. The flip logic has no clock and is
 # built with the top.
 unit_parts_bfec_sc_window := $(WINDOW_PARTS) bfec_bch_dec
+
+# INNER DECODER
+# One check-node unit, one layer stage of one codeword, and one codeword of six stages.
+LDPC_PARTS := bfec_ldpc_cnu bfec_ldpc_layer bfec_ldpc_codeword
+SUB_MODULES += $(LDPC_PARTS)
+$(foreach part,$(LDPC_PARTS),$(eval module_filelists_$(part) := rtl/common.f rtl/ldpc/ldpc.f))
+module_params_bfec_ldpc_layer := LAYER=0
+$(foreach part,$(LDPC_PARTS),$(eval module_layout_$(part) := \
+  PLACE_PINS_ARGS='-min_distance 1 -min_distance_in_tracks'))
