@@ -59,9 +59,11 @@ gatesyn_run = rm -f $(3)/$(1).v && mkdir -p $(3) && \
   /usr/bin/time -v gatesyn tools/synth.tcl > $(3)/synth.log 2>&1; \
   rc=$$?; grep -E 'FLOW-04[0-2]|PROOF-001|Maximum resident|Elapsed' $(3)/synth.log; exit $$rc
 
-# A netlist is built again only when its sources, the constraints or the script change.
+# A netlist is built again only when its sources, the constraints or the script change, or
+# for a sub-module its settings.
 define block_synth_rule
-$(call block_netlist,$(1)): $(call block_sources,$(1)) $(SYN_SDC) tools/synth.tcl syn/modules.mk
+$(call block_netlist,$(1)): $(call block_sources,$(1)) $(SYN_SDC) tools/synth.tcl \
+  $(if $(filter $(1),$(SUB_MODULES)),syn/modules.mk)
 	$$(call gatesyn_run,$(1),$(call block_filelists,$(1)),$(SYN_BUILD)/$(1),$(call block_params,$(1)),)
 
 synth-$(1): $(call block_netlist,$(1))
@@ -70,7 +72,7 @@ endef
 # netlists are appended to it.
 define unit_parts_rule
 $(call block_netlist,$(1)): $(foreach part,$(unit_parts_$(1)),$(call block_netlist,$(part))) \
-  $(call block_sources,$(1)) $(SYN_SDC) tools/synth.tcl syn/modules.mk
+  $(call block_sources,$(1)) $(SYN_SDC) tools/synth.tcl
 	$$(call gatesyn_run,$(1),$(call block_filelists,$(1)),$(SYN_BUILD)/$(1)/top,,$(unit_parts_$(1)))
 	cat $(SYN_BUILD)/$(1)/top/$(1).v $(foreach part,$(unit_parts_$(1)),$(call block_netlist,$(part))) \
 	  > $(call block_netlist,$(1))
