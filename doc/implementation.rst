@@ -207,7 +207,93 @@ The two window paths and the check-node tree are the largest risk, because the i
 Full design
 ~~~~~~~~~~~
 
-``make synth`` synthesizes ``bfec_top`` from ``rtl/bfec.f`` with the same script and constraints. It was not run. The units above add up to about 5.8 million cells with the ten component decoders, and synthesis needed 14.5 GiB for the 2.8 million cells of ``bfec_sc_window`` alone. At that rate the whole design needs about 30 GiB, more than the 24 GB of the machine, of which other jobs used part. The full-size figures and the top-level timing are therefore not available.
+``make synth`` builds the full design bottom-up. Every unit of ``bfec_top`` is synthesized alone, as by ``make synth-<unit>``. ``bfec_top`` is then synthesized with the units as black boxes, which leaves only its own glue logic (the receive reset gate and the length-error OR, 10 cells). The top netlist is linked over the unit netlists as they are, with nothing synthesized again, and timed as a whole at the slow corner with ``syn/bfec.sdc``. Results go to ``build/syn/bfec_top``, and ``build/syn/bfec_top/netlists.f`` lists the netlists that make up the design. A unit netlist is built again only when its sources, the constraints or the synthesis script change.
+
+We do not synthesize ``bfec_sc_window`` whole for this, because it needed 14.5 GiB alone and the machine has 24 GB shared with other jobs. Its parts (``syn/modules.mk``) are synthesized alone instead: the scheduler, syndrome store, records, commit stage, tracker, delta queues, block memory, drain and one ``bfec_bch_dec``, which the ten decoder instances share. The window top is synthesized with these as black boxes and its flip logic built in, and the part netlists are appended to its own. Note that a part taken alone gets the unit port budget on every port, so a part with a path from input to output (the records, tracker and delta queues) is built for a budget it cannot meet. The linked timing shows what such a path really has.
+
+``make synth`` had not finished when this was written. The inner decoder (``bfec_ldpc_dec``, whole) and the window's syndrome store were still being synthesized, so the linked netlist, its cell count and its timing are not available. The unit figures above are from the same run (``make synth-<unit>`` and ``make synth-<module>`` on the commit that carries this document), and the link and timing script was tried on ``bfec_regs``, ``bfec_tx`` and ``bfec_outer_dec`` under the real top with the other units as empty modules, where it linked 387,188 cells in 1 min 5 s and 1.9 GB.
+
+The linked timing has no placement, no clock tree and no buffering of large nets, so it is the ideal-clock figure of the tables above and is pessimistic inside the units in the same way. Paths that stay inside one unit are judged by that unit's own estimate and layout. The paths that matter here are those that cross a unit boundary or a top port.
+
+
+Sub-module tops
+---------------
+
+``syn/modules.mk`` names the sub-modules that synthesis and the router take as tops, with their file lists, parameter overrides (``NAME=VALUE``) and layout settings. ``make synth-<module>``, ``make pnr-<module>`` and ``make eq-<module>`` work on them as on a unit. The window parts have thousands of pins on a small core, so their pins take every routing track.
+
+The syndrome store (``bfec_sc_win_syn``, 118,272 register bits) was still being synthesized when these figures were taken, so it is missing from the table. A first run was stopped by the kernel at 3.7 GB when the machine ran out of memory.
+
+.. list-table:: Sub-modules synthesized alone at the slow corner (``make synth-<module>``)
+   :header-rows: 1
+
+   * - Module
+     - Cells
+     - Flops
+     - Area (um2)
+     - Macros
+     - Slack, estimate (ps)
+     - Wall time
+     - Peak memory (GiB)
+   * - ``bfec_sc_win_sched``
+     - 5,973
+     - 641
+     - 804
+     - 0
+     - 27
+     - 3 s
+     - 0.15
+   * - ``bfec_sc_win_rec``
+     - 129,051
+     - 9,324
+     - 17,854
+     - 0
+     - -520 (``i_tau`` to ``o_feed``)
+     - 7 min 22 s
+     - 1.22
+   * - ``bfec_sc_win_commit``
+     - 339,525
+     - 13,877
+     - 41,954
+     - 0
+     - -382 (``i_slot_tab`` to ``o_commit``)
+     - 10 min 16 s
+     - 1.22
+   * - ``bfec_sc_win_track``
+     - 150,126
+     - 2,048
+     - 15,652
+     - 0
+     - -343 (``i_query_ofs`` to ``o_query_bit``)
+     - 3 min 35 s
+     - 1.00
+   * - ``bfec_sc_win_dq``
+     - 128,484
+     - 5,248
+     - 14,882
+     - 0
+     - -224 (``i_query_code`` to ``o_query_hit``)
+     - 7 min 39 s
+     - 0.66
+   * - ``bfec_sc_win_mem``
+     - 451,365
+     - 15
+     - 397,837
+     - 224
+     - 0
+     - 16 min 8 s
+     - 2.43
+   * - ``bfec_sc_win_drain``
+     - 65,533
+     - 9,336
+     - 9,119
+     - 0
+     - 157
+     - 2 min 8 s
+     - 0.35
+
+Cells and area include the macros. The negative slacks are paths from an input straight to an output of the part, which the unit port budget leaves 20% of the period. Inside the window these ports connect to registers of the neighbouring parts.
+
+The inner decoder's sub-module tops (``bfec_ldpc_cnu``, ``bfec_ldpc_layer`` with ``LAYER=0``, ``bfec_ldpc_codeword``) are in ``syn/modules.mk`` too. ``bfec_ldpc_codeword`` and the check-node tree with its extra register stage are not on this branch yet, so these were built from a copy of the inner decoder's development branch at commit ``da9d0d1`` with this flow, and the figures below describe that commit.
 
 Layout
 ------
@@ -274,10 +360,79 @@ The flow settings are:
      - 61.0
      - 706.6
      - 11.3
+   * - ``bfec_tx``
+     - 319.0 x 319.0
+     - 753,607
+     - 364,124
+     - 0
+     - 0
+     - 38.9
+     - 58.4
+     - 206.5
+     - 16.4
 
-Instances include tap, fill and decap cells and the buffers that repair adds. The total negative slack was 0 at both corners for every unit in the table. The layout itself, from floorplan to the corner report, took 2 min 34 s for ``bfec_regs``, 2 min 10 s for ``bfec_bch_dec``, 7 min 57 s for ``bfec_outer_dec`` and 13 min 10 s for ``bfec_rx_out``. ``make pnr`` (both small units with synthesis and equivalence) took 6 min 51 s.
+Instances include tap, fill and decap cells and the buffers that repair adds. The total negative slack was 0 at both corners for every unit in the table. The layout itself, from floorplan to the corner report, took 2 min 34 s for ``bfec_regs``, 2 min 10 s for ``bfec_bch_dec``, 7 min 57 s for ``bfec_outer_dec`` and 13 min 10 s for ``bfec_rx_out``. ``make pnr`` (both small units with synthesis and equivalence) took 6 min 51 s. ``bfec_tx`` took 55 min 27 s with ``PNR_CORES=6`` on a machine at a load of 40 to 80, and peaked at 5.4 GB in detailed routing. Its global route first overflowed on 7,255 tracks and ended with every edge inside its capacity.
 
-``bfec_outer_dec`` (68,799 cells) and ``bfec_rx_out`` (160,833 cells with eight macros) are past 40,000 cells and were laid out whole from the same config and constraints, by ``make pnr-bfec_outer_dec`` and ``make pnr-bfec_rx_out``. They are not part of ``make pnr``. The other units were not laid out: ``bfec_tx``, ``bfec_handoff``, ``bfec_framer``, ``bfec_ldpc_dec`` and ``bfec_sc_window`` range from 0.31 to 2.8 million cells, and the RTL has no parameter that builds them at a reduced size.
+``bfec_outer_dec`` (68,799 cells), ``bfec_rx_out`` (160,833 cells with eight macros) and ``bfec_tx`` (314,489 cells) are past 40,000 cells and were laid out whole from the same config and constraints, by ``make pnr-<unit>``. They are not part of ``make pnr``.
+
+Sub-modules are laid out by ``make pnr-<module>`` with the same config and constraints. The window parts and the inner decoder's sub-modules place their pins on every routing track (``PLACE_PINS_ARGS`` in ``syn/modules.mk``), because the first attempt at ``bfec_sc_win_drain`` stopped at pin placement with 9,389 pins for 6,036 positions.
+
+.. list-table:: Routed sub-modules (``make pnr-<module>``)
+   :header-rows: 1
+
+   * - Module
+     - Size
+     - Die (um)
+     - Instances
+     - Signal nets
+     - Unrouted
+     - DRC
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+     - Layout time
+   * - ``bfec_sc_win_drain``
+     - full
+     - 146.4 x 146.4
+     - 189,364
+     - 126,051
+     - 0
+     - 0
+     - 578.2
+     - -52.8
+     - 895.1
+     - -53.1
+     - 36 min 42 s
+   * - ``bfec_ldpc_cnu``
+     - one check-node unit
+     - 39.7 x 39.7
+     - 10,842
+     - 5,711
+     - 0
+     - 0
+     - 306.5
+     - 42.2
+     - 774.7
+     - 13.8
+     - 4 min 55 s
+   * - ``bfec_ldpc_layer``
+     - one layer stage of one codeword (``LAYER=0``)
+     - 149.2 x 149.2
+     - 184,452
+     - 108,648
+     - 0
+     - 0
+     - 126.5
+     - 64.8
+     - 702.0
+     - 21.7
+     - 23 min 17 s
+
+``bfec_sc_win_drain`` misses hold at both corners on about 8,000 endpoints, by up to 53 ps. Each is a path from an input port, which the constraints give a minimum delay of 20 ps, through a few gates into a row register whose clock arrives 140 ps after the ideal edge. Hold repair inserted 16,684 buffers at the clock tree stage and stopped at its buffer limit. The input budget assumes an ideal clock at the launching neighbour, while the router measures a propagated clock at the capturing register, so a block whose inputs feed registers almost directly misses hold by about its clock insertion delay. Inside the window these inputs come from the block memory and its read registers, on the same clock tree. This was one attempt. A second would need an input minimum delay that includes the launching clock's latency, which is a change to ``syn/bfec.sdc`` for every unit, and it was not made. Equivalence and the reset check were not run on the drain, because ``make pnr-<module>`` stops at the failed slack check.
+
+The two inner decoder sub-modules were proved equal to their RTL by the last step of ``make pnr-<module>``, ``bfec_ldpc_cnu`` in 24 s and ``bfec_ldpc_layer`` in 1 min 22 s. They were synthesized with 4,522 cells (652 flops) and 73,655 cells (10,944 flops), with 241 ps and 139 ps of slack by the estimate.
+
 
 Equivalence
 -----------
@@ -302,18 +457,63 @@ Equivalence
    * - ``bfec_rx_out``
      - equivalent
      - 5 min 11 s
+   * - ``bfec_tx``
+     - equivalent (1,157 compare points)
+     - 30 min 39 s, 4.7 GB
 
 To show that the check can fail, one ``AND2`` in a copy of the routed ``bfec_regs`` netlist was turned into an ``OR2``, and the check reported the copy not equivalent (exit 1).
 
-Gate-level reset check
-----------------------
+Gate-level simulation
+---------------------
 
-``make gls-reset-bfec_regs`` simulates the synthesized ``bfec_regs`` netlist with the platform's cell models and with timing switched off (specify blocks ignored). Every flop starts unknown and every input but the clock and reset is unknown. ``i_rst_n`` is held low for four cycles with all other inputs unknown, and every output is then checked. Reset is released with the APB and event inputs idle and the address, write data and header inputs still unknown, and every output is checked in each of the next 16 cycles. All 17 checks found every output known (``o_pready``, ``o_pslverr``, ``o_prdata``, ``o_rx_cfg``, ``o_tx_en``, ``o_tx_status``, ``o_irq``). The same testbench run with no clock edge in reset fails every check, so the check can fail.
+``make gls-reset-<unit>`` simulates the synthesized netlist of one unit with the platform's cell models and with timing switched off (specify blocks ignored). Every flop starts unknown. ``i_rst_n`` is held low for four cycles with every other input unknown, and the control outputs are checked once. Reset is then released with the control inputs idle (valid and start strobes low, ready high, the configuration at its register reset values), while data inputs stay unknown, and the control outputs are checked in each of the next 16 cycles. A unit passes only if all 17 checks find every control output known. The benches in ``dv/gls`` share one checker (``bfec_gls_reset_check``), so each names only its ports and control outputs. ``bfec_regs`` keeps its own bench, which checks every output. ``make pnr-<unit>`` runs the same check on the routed netlist, and ``make gls-reset-routed-<unit>`` runs it alone.
+
+.. list-table:: Reset check from unknown state (``make gls-reset-<unit>``)
+   :header-rows: 1
+
+   * - Unit
+     - Control outputs checked
+     - Synthesized
+     - Routed
+   * - ``bfec_regs``
+     - every output
+     - pass
+     - pass
+   * - ``bfec_bch_dec``
+     - ``o_valid``
+     - pass
+     - pass
+   * - ``bfec_outer_dec``
+     - ``o_res_valid``
+     - pass
+     - not run
+   * - ``bfec_rx_out``
+     - ``o_tvalid``, ``o_tlast``, ``o_tuser`` and the seven event outputs
+     - pass
+     - not run
+   * - ``bfec_tx``
+     - ``o_tx_tready``, ``o_line_valid`` and the three event outputs
+     - pass
+     - pass
+   * - ``bfec_handoff``
+     - block strobes, ``o_eos``, the tile, row and column syndrome valids, ``o_ev_inner_corr``
+     - pass
+     - not laid out
+   * - ``bfec_framer``
+     - ``o_valid``, ``o_eos``, ``o_locked``, ``o_inverted`` and the three event outputs
+     - pass
+     - not laid out
+
+``bfec_regs`` and ``bfec_bch_dec`` were laid out again by ``make pnr``, with the same figures as in the table above, and equal to the RTL again. ``bfec_outer_dec`` and ``bfec_rx_out`` were not laid out again, and their routed netlists were not simulated. The checker run with no clock edge in reset fails every check on the transmit netlist, so the check can fail.
+
+``make gls-reset-bfec_top`` runs the same check on the linked netlist of ``make synth`` with the eight control outputs of ``bfec_top`` (``o_rx_tvalid``, ``o_rx_tlast``, ``o_rx_tuser``, ``o_tx_tready``, ``o_line_valid``, ``o_pready``, ``o_pslverr``, ``o_irq``), and ``make gls-top-noise-free`` runs the top-level noise-free case on it over four frames, with the model over DPI and the same checks as the RTL case. Neither was run, because the full netlist did not exist in time.
 
 Not run
 -------
 
-- ``make synth`` on ``bfec_top``, for lack of memory (see Full design).
-- Layout and equivalence of ``bfec_tx``, ``bfec_handoff``, ``bfec_framer``, ``bfec_ldpc_dec`` and ``bfec_sc_window``. At 0.31 to 2.8 million cells each they are far past the 40,000 cells of a whole-unit layout, and the RTL cannot be built at a reduced size.
-- The top-level test on the synthesized netlist, which needs the full netlist.
-- The gate-level reset check of any unit but ``bfec_regs``.
+- Layout of ``bfec_handoff`` (336,069 cells) and ``bfec_framer`` (597,899 cells). No note of their merge came, and from 14:30 the machine's one large job was the full synthesis. By ``bfec_tx`` (55 minutes, 5.4 GB for 314,489 cells) the handoff would take about an hour and the framer about two.
+- Layout of ``bfec_ldpc_dec`` and ``bfec_sc_window`` whole, which are 1.5 and 2.8 million cells.
+- Layout of ``bfec_ldpc_codeword`` (440,523 cells at commit ``da9d0d1``), and of the window parts other than the drain. The records, tracker, delta queues and commit stage miss the port budget alone on paths from input to output (see Sub-module tops), and the reduced sizes of the commit stage, queues and tracker (``NBANKS`` 8) are on the window's development branch only.
+- A second attempt at ``bfec_sc_win_drain`` (see Layout).
+- Equivalence of any netlist of ``make synth`` before layout. The full design is not checked for equivalence as a whole.
+- ``make gls-reset-bfec_top`` and ``make gls-top-noise-free``, for want of the full netlist. The reset check of the inner decoder and the window netlists was not run for the same reason.
