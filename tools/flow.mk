@@ -93,6 +93,7 @@ $(TOP_BUILD)/bfec_top.v: rtl/top/bfec_top.sv rtl/common.f $(SYN_SDC) tools/synth
 	$(call gatesyn_run,bfec_top,$(RTL_F),$(TOP_BUILD),,$(TOP_UNITS))
 
 synth: $(TOP_NETLISTS)
+	rm -rf $(TOP_BUILD)/linked
 	mkdir -p $(TOP_BUILD)/linked
 	printf '%s\n' $(TOP_NETLISTS) > $(TOP_BUILD)/netlists.f
 	SYN_TOP=bfec_top SYN_NETLISTS='$(TOP_NETLISTS)' SYN_INSTANCES='$(TOP_INSTANCES)' SYN_SDC='$(abspath $(SYN_SDC))' \
@@ -100,7 +101,8 @@ synth: $(TOP_NETLISTS)
 	  SYN_THREADS='$(SYN_THREADS)' TMPDIR=/tmp \
 	  /usr/bin/time -v gatesyn tools/time_top.tcl > $(TOP_BUILD)/linked/time.log 2>&1; \
 	  rc=$$?; grep -E '^ERROR|Maximum resident|Elapsed' $(TOP_BUILD)/linked/time.log; \
-	  [ $$rc -eq 0 ] || exit $$rc
+	  [ $$rc -eq 0 ] || exit $$rc; \
+	  [ -s $(TOP_BUILD)/linked/paths_out.txt ] || { echo 'link stopped before its last report'; exit 1; }
 	@for unit in $(TOP_UNITS); do \
 	  printf '%-16s ' $$unit; grep -h 'FLOW-040' $(SYN_BUILD)/$$unit/synth.log | cut -c 16-; \
 	done
