@@ -209,19 +209,44 @@ Full design
 
 ``make synth`` builds the full design bottom-up. Every unit of ``bfec_top`` is synthesized alone, as by ``make synth-<unit>``. ``bfec_top`` is then synthesized with the units as black boxes, which leaves only its own glue logic (the receive reset gate and the length-error OR, 10 cells). The top netlist is linked over the unit netlists as they are, with nothing synthesized again, and timed as a whole at the slow corner with ``syn/bfec.sdc``. Results go to ``build/syn/bfec_top``, and ``build/syn/bfec_top/netlists.f`` lists the netlists that make up the design. A unit netlist is built again only when its sources, the constraints or the synthesis script change.
 
-We do not synthesize ``bfec_sc_window`` whole for this, because it needed 14.5 GiB alone and the machine has 24 GB shared with other jobs. Its parts (``syn/modules.mk``) are synthesized alone instead: the scheduler, syndrome store, records, commit stage, tracker, delta queues, block memory, drain and one ``bfec_bch_dec``, which the ten decoder instances share. The window top is synthesized with these as black boxes and its flip logic built in, and the part netlists are appended to its own. Note that a part taken alone gets the unit port budget on every port, so a part with a path from input to output (the records, tracker and delta queues) is built for a budget it cannot meet. The linked timing shows what such a path really has.
+We do not synthesize ``bfec_sc_window`` whole for this, because it needed 14.5 GiB alone and the machine has 24 GB shared with other jobs. Its parts (``syn/modules.mk``) are synthesized alone instead: the scheduler, syndrome store, records, commit stage, tracker, delta queues, block memory, drain and one ``bfec_bch_dec``, which the ten decoder instances share. The window top is synthesized with these as black boxes and its flip logic built in, and the part netlists are appended to its own. Note that a part taken alone gets the unit port budget on every port, so a part with a path from input to output (the records, commit stage, tracker and delta queues) is built for a budget it cannot meet. The linked timing shows what such a path really has.
 
-``make synth`` had not finished when this was written. The inner decoder (``bfec_ldpc_dec``, whole) and the window's syndrome store were still being synthesized, so the linked netlist, its cell count and its timing are not available. The unit figures above are from the same run (``make synth-<unit>`` and ``make synth-<module>`` on the commit that carries this document), and the link and timing script was tried on ``bfec_regs``, ``bfec_tx`` and ``bfec_outer_dec`` under the real top with the other units as empty modules, where it linked 387,188 cells in 1 min 5 s and 1.9 GB.
+The first full run was taken from this branch's RTL, commit ``cf9b300`` for every unit, before the window and inner decoder changes reached the main line. Its unit figures are those of the tables above. This time the inner decoder was synthesized with 6 threads in 4 min 12 s and peaked at 8.7 GiB, the largest unit step.
+
+.. list-table:: Full design linked from the unit netlists (``make synth``)
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - cells (macros included)
+     - 5,203,399
+   * - flops
+     - 624,044
+   * - area (um2, macros included)
+     - 1,050,971
+   * - macros
+     - 232 (224 ``fakeram7_64x256``, 8 ``fakeram7_256x256``)
+   * - worst setup slack, ideal clock
+     - -2,183.8 ps
+   * - total negative slack
+     - -84,802,690 ps
+   * - link and timing
+     - 4 min 26 s, 22.8 GB peak
+
+The window joined from its parts has 2,205,080 cells, against 2,797,761 when it was synthesized whole.
+
+The link alone peaked at 22.8 GB, which leaves no headroom on this machine. It was stopped by hand in the reports of paths between units, after the totals, the 40 worst paths and the 1,000 worst endpoints were written, because other members' jobs had 1 GB left. ``make synth`` now fails when the link stops before its last report.
 
 The linked timing has no placement, no clock tree and no buffering of large nets, so it is the ideal-clock figure of the tables above and is pessimistic inside the units in the same way. Paths that stay inside one unit are judged by that unit's own estimate and layout. The paths that matter here are those that cross a unit boundary or a top port.
 
+Every one of the 1,000 worst endpoints starts at ``i_rst_n``. In ``bfec_top`` the receive reset ``rx_rst_n`` is ``i_rst_n`` gated with ``rx_cfg.rx_en``, and this one AND gate drives the synchronous reset of every receive unit. After the 833 ps input budget, the gate with 453 loads takes 1,398 ps, and the path then runs through the reset logic of the window's scheduler (``u_sc_window/u_sched/stale_map_r``) and of the output stage. Layout would buffer the net, but a buffer tree that spans five units does not fit behind a 40% input budget. The fix belongs in the RTL: register ``rx_rst_n`` in ``bfec_top`` (one flop for each receive unit) before it reaches the units, which costs one cycle of reset and enable latency. The 1,000 worst endpoints reach only down to -1,937 ps, so the run says nothing of other negative paths behind them, and it has to be repeated once the reset is registered.
+
+Before the run was stopped, the report of paths between units covered the framer to the inner decoder only. Its worst path, from ``u_framer/o_valid`` to ``u_ldpc_dec/llr_r``, has 1,541 ps of slack. The other unit pairs and the paths to the top outputs were not reported.
 
 Sub-module tops
 ---------------
 
 ``syn/modules.mk`` names the sub-modules that synthesis and the router take as tops, with their file lists, parameter overrides (``NAME=VALUE``) and layout settings. ``make synth-<module>``, ``make pnr-<module>`` and ``make eq-<module>`` work on them as on a unit. The window parts have thousands of pins on a small core, so their pins take every routing track.
-
-The syndrome store (``bfec_sc_win_syn``, 118,272 register bits) was still being synthesized when these figures were taken, so it is missing from the table. A first run was stopped by the kernel at 3.7 GB when the machine ran out of memory.
 
 .. list-table:: Sub-modules synthesized alone at the slow corner (``make synth-<module>``)
    :header-rows: 1
@@ -242,6 +267,14 @@ The syndrome store (``bfec_sc_win_syn``, 118,272 register bits) was still being 
      - 27
      - 3 s
      - 0.15
+   * - ``bfec_sc_win_syn``
+     - 694,140
+     - 125,680
+     - 101,785
+     - 0
+     - -731 (``i_rd_code`` to ``o_dr_syn``)
+     - 13 min 43 s
+     - 3.84
    * - ``bfec_sc_win_rec``
      - 129,051
      - 9,324
@@ -503,10 +536,20 @@ Gate-level simulation
      - ``o_valid``, ``o_eos``, ``o_locked``, ``o_inverted`` and the three event outputs
      - pass
      - not laid out
+   * - ``bfec_ldpc_dec``
+     - ``o_valid``, ``o_eos``
+     - pass
+     - not laid out
+   * - ``bfec_sc_window``
+     - ``o_drain_valid``, ``o_ev_unreplayed`` and the four event counts
+     - pass (joined from its parts)
+     - not laid out
 
 ``bfec_regs`` and ``bfec_bch_dec`` were laid out again by ``make pnr``, with the same figures as in the table above, and equal to the RTL again. ``bfec_outer_dec`` and ``bfec_rx_out`` were not laid out again, and their routed netlists were not simulated. The checker run with no clock edge in reset fails every check on the transmit netlist, so the check can fail.
 
-``make gls-reset-bfec_top`` runs the same check on the linked netlist of ``make synth`` with the eight control outputs of ``bfec_top`` (``o_rx_tvalid``, ``o_rx_tlast``, ``o_rx_tuser``, ``o_tx_tready``, ``o_line_valid``, ``o_pready``, ``o_pslverr``, ``o_irq``), and ``make gls-top-noise-free`` runs the top-level noise-free case on it over four frames, with the model over DPI and the same checks as the RTL case. Neither was run, because the full netlist did not exist in time.
+``make gls-reset-bfec_top`` runs the same check on the linked netlist of ``make synth`` (5.2 million cells), with the eight control outputs of ``bfec_top``: ``o_rx_tvalid``, ``o_rx_tlast``, ``o_rx_tuser``, ``o_tx_tready``, ``o_line_valid``, ``o_pready``, ``o_pslverr`` and ``o_irq``. All 17 checks passed, in 28 s and 6.5 GB.
+
+``make gls-top-noise-free`` runs the top-level noise-free case on the linked netlist over four frames, with the model over DPI and the same checks as the RTL case. The first attempt, from a random two-state start as in the RTL case, reached 22.9 GB while compiling and was stopped. A second attempt, in four states from unknown flops, was still running when this was written.
 
 Not run
 -------
@@ -516,4 +559,4 @@ Not run
 - Layout of ``bfec_ldpc_codeword`` (440,523 cells at commit ``da9d0d1``), and of the window parts other than the drain. The records, tracker, delta queues and commit stage miss the port budget alone on paths from input to output (see Sub-module tops), and the reduced sizes of the commit stage, queues and tracker (``NBANKS`` 8) are on the window's development branch only.
 - A second attempt at ``bfec_sc_win_drain`` (see Layout).
 - Equivalence of any netlist of ``make synth`` before layout. The full design is not checked for equivalence as a whole.
-- ``make gls-reset-bfec_top`` and ``make gls-top-noise-free``, for want of the full netlist. The reset check of the inner decoder and the window netlists was not run for the same reason.
+- The reset check on the routed netlists of ``bfec_outer_dec`` and ``bfec_rx_out``, which were not laid out again.

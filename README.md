@@ -60,7 +60,7 @@ Each figure names the make target that measured it. The accuracy figures come fr
 
 The default suite runs these top-level cases over 40 frames.
 
-Synthesis, layout and equivalence results are in `doc/implementation.rst`. Every unit synthesizes alone at the slow corner within the 2.083 ns clock by the placement estimate (`make synth-<unit>`). `bfec_regs`, `bfec_bch_dec`, `bfec_outer_dec`, `bfec_rx_out` and `bfec_tx` are routed whole at both corners with no negative setup or hold slack, no unrouted net and no router DRC violation, and each routed netlist is proved equal to its RTL (`make pnr-<unit>`, `make eq-<unit>`). Sub-modules of the window and the inner decoder are synthesized and laid out as tops with parameters from `syn/modules.mk` (`make pnr-<module>`); one check-node unit is routed clean and proved equal, and the window's drain routes with hold missed on its input ports. The synthesized netlists of every unit checked so far, and the routed ones of `bfec_regs`, `bfec_bch_dec` and `bfec_tx`, leave reset with every control output known when started from unknown state (`make gls-reset-<unit>`). `make synth` builds the full design from the unit netlists and times it linked as a whole, but its first full run had not finished. The framer's lock hysteresis and the delta queues' freedom from lost updates are proved without a depth bound by `make formal`. `make mutants` applies 30 one-line RTL faults to copies of the design, each against its own test.
+Synthesis, layout and equivalence results are in `doc/implementation.rst`. Every unit synthesizes alone at the slow corner within the 2.083 ns clock by the placement estimate (`make synth-<unit>`). `bfec_regs`, `bfec_bch_dec`, `bfec_outer_dec`, `bfec_rx_out` and `bfec_tx` are routed whole at both corners with no negative setup or hold slack, no unrouted net and no router DRC violation, and each routed netlist is proved equal to its RTL (`make pnr-<unit>`, `make eq-<unit>`). Sub-modules of the window and the inner decoder are synthesized and laid out as tops with parameters from `syn/modules.mk` (`make pnr-<module>`). One check-node unit and one layer stage of the inner decoder are routed clean and proved equal, and the window's drain routes with hold missed on its input ports. The synthesized netlist of every unit, and the routed ones of `bfec_regs`, `bfec_bch_dec` and `bfec_tx`, leave reset with every control output known when started from unknown state (`make gls-reset-<unit>`). `make synth` builds the full design from the unit netlists (5.2 million cells, the window from its parts) and times it linked as a whole, and the linked netlist leaves reset with every control output of `bfec_top` known (`make gls-reset-bfec_top`). The framer's lock hysteresis and the delta queues' freedom from lost updates are proved without a depth bound by `make formal`. `make mutants` applies 30 one-line RTL faults to copies of the design, each against its own test.
 
 ## Known issues
 
@@ -70,7 +70,7 @@ Synthesis, layout and equivalence results are in `doc/implementation.rst`. Every
 - The framer's slip test reads the parity of three codewords. At pre-FEC BER 5e-2 a burst over the alignment word is taken for a slip about 4% of the time, by estimate, and about 6% of real slips are missed at the first word.
 - Payload that imitates the alignment word at several positions in every frame delayed lock to 4.8 frames in `make test-framer-fake`. Scrambled client data makes this rare.
 - The pre-FEC BER register counts corrections where they happen, about six frames ahead of the output frames that close its window.
-- The first run of `make synth` (units alone, then the top linked over their netlists and timed as a whole) had not finished: the inner decoder and the window's syndrome store were still being synthesized. The window is built from its parts because it needed 14.5 GiB whole.
+- Timed as a whole with an ideal clock (`make synth`), the design misses setup by 2.18 ns on the receive reset: `rx_rst_n` in `bfec_top` is `i_rst_n` gated with the receive enable and drives the reset of every receive unit through one gate. It needs a register in `bfec_top` before the units. The link step also needed 22.8 GB of the machine's 24 GB, so the full run does not fit with headroom, and its report of paths between units covers the framer and inner decoder only.
 - `bfec_handoff`, `bfec_framer`, `bfec_ldpc_dec` and `bfec_sc_window` (0.34 to 2.8 million cells each) have not been laid out whole. Of their sub-modules, one check-node unit and one layer stage of the inner decoder are routed clean, and the window's drain misses hold by 53 ps on inputs that feed registers almost directly, because the port minimum delay of 20 ps does not include the launching clock's latency. The other window parts have not been laid out.
 - Coverage (`make coverage`, not part of CI, and failing while the window bench fails under Verilator) measures 99.8% of lines and 99.6% of branches over eight units, by Verilator's coarse block and arm points. The window is not measured, because its bench stops on its first error under Verilator while it passes in the simulator, and the top-level testbench with its cover points is not run under Verilator. One arm of the output stage (a receive disable meeting a stalled packet) has no case. Details in `doc/coverage.rst`.
-- The linked netlist has not run the top-level test or the top reset check (`make gls-top-noise-free`, `make gls-reset-bfec_top`), because it did not exist in time. The unit reset checks of the inner decoder and the window have not run for the same reason.
+- The top-level noise-free case has not passed on the linked netlist (`make gls-top-noise-free`): the first attempt, from a random start state, reached 22.9 GB in compilation and was stopped. A second attempt in four states was still running when this was written.
