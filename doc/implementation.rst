@@ -549,14 +549,20 @@ Gate-level simulation
 
 ``make gls-reset-bfec_top`` runs the same check on the linked netlist of ``make synth`` (5.2 million cells), with the eight control outputs of ``bfec_top``: ``o_rx_tvalid``, ``o_rx_tlast``, ``o_rx_tuser``, ``o_tx_tready``, ``o_line_valid``, ``o_pready``, ``o_pslverr`` and ``o_irq``. All 17 checks passed, in 28 s and 6.5 GB.
 
-``make gls-top-noise-free`` runs the top-level noise-free case on the linked netlist over four frames, with the model over DPI and the same checks as the RTL case. The first attempt, from a random two-state start as in the RTL case, reached 22.9 GB while compiling and was stopped. A second attempt, in four states from unknown flops, was still running when this was written.
+``make gls-top-noise-free`` runs the top-level noise-free case on the linked netlist over four frames, with the model over DPI and the same checks as the RTL case. It has not passed after two attempts:
+
+- From a random two-state start, as in the RTL case, the simulator reached 22.9 GB in 3 min 9 s, still compiling, and the run was stopped so that the machine's other jobs could keep running.
+- In four states from unknown flops and memories, the run finished in 3 min 37 s and 9.4 GB, and failed. Four frames came out in order with none flagged or dropped, and the framer locked on frame 2, but every one of the 956 output beats carried unknown data bits, one ``tlast`` beat had an unknown ``o_rx_tuser``, the model matched frame counter 5 where the design released 3, and the latency was 2,150 cycles. The RTL case starts from random known values instead, so this run tells that unknown state reaches the output data and a ``tuser`` bit after reset, and the cause was not traced. 970 of 980 checks failed.
+
+Because of this, each unit's netlist was given the reset check alone (the table above), and the linked netlist the top reset check.
 
 Not run
 -------
 
-- Layout of ``bfec_handoff`` (336,069 cells) and ``bfec_framer`` (597,899 cells). No note of their merge came, and from 14:30 the machine's one large job was the full synthesis. By ``bfec_tx`` (55 minutes, 5.4 GB for 314,489 cells) the handoff would take about an hour and the framer about two.
+- Layout of ``bfec_handoff`` (336,069 cells) and ``bfec_framer`` (597,899 cells). Their pending changes had not been merged, and the machine's one large job at the time was the full synthesis. By ``bfec_tx`` (55 minutes, 5.4 GB for 314,489 cells) the handoff would take about an hour and the framer about two.
 - Layout of ``bfec_ldpc_dec`` and ``bfec_sc_window`` whole, which are 1.5 and 2.8 million cells.
-- Layout of ``bfec_ldpc_codeword`` (440,523 cells at commit ``da9d0d1``), and of the window parts other than the drain. The records, tracker, delta queues and commit stage miss the port budget alone on paths from input to output (see Sub-module tops), and the reduced sizes of the commit stage, queues and tracker (``NBANKS`` 8) are on the window's development branch only.
+- Layout of ``bfec_ldpc_codeword`` (one codeword of six layer stages), and of the window parts other than the drain. The records, tracker, delta queues and commit stage miss the port budget alone on paths from input to output (see Sub-module tops), and the reduced sizes of the commit stage, queues and tracker (``NBANKS`` 8) are on the window's development branch only.
 - A second attempt at ``bfec_sc_win_drain`` (see Layout).
 - Equivalence of any netlist of ``make synth`` before layout. The full design is not checked for equivalence as a whole.
 - The reset check on the routed netlists of ``bfec_outer_dec`` and ``bfec_rx_out``, which were not laid out again.
+- A passing gate-level run of the top-level noise-free case (see Gate-level simulation).

@@ -73,4 +73,4 @@ Synthesis, layout and equivalence results are in `doc/implementation.rst`. Every
 - Timed as a whole with an ideal clock (`make synth`), the design misses setup by 2.18 ns on the receive reset: `rx_rst_n` in `bfec_top` is `i_rst_n` gated with the receive enable and drives the reset of every receive unit through one gate. It needs a register in `bfec_top` before the units. The link step also needed 22.8 GB of the machine's 24 GB, so the full run does not fit with headroom, and its report of paths between units covers the framer and inner decoder only.
 - `bfec_handoff`, `bfec_framer`, `bfec_ldpc_dec` and `bfec_sc_window` (0.34 to 2.8 million cells each) have not been laid out whole. Of their sub-modules, one check-node unit and one layer stage of the inner decoder are routed clean, and the window's drain misses hold by 53 ps on inputs that feed registers almost directly, because the port minimum delay of 20 ps does not include the launching clock's latency. The other window parts have not been laid out.
 - Coverage (`make coverage`, not part of CI, and failing while the window bench fails under Verilator) measures 99.8% of lines and 99.6% of branches over eight units, by Verilator's coarse block and arm points. The window is not measured, because its bench stops on its first error under Verilator while it passes in the simulator, and the top-level testbench with its cover points is not run under Verilator. One arm of the output stage (a receive disable meeting a stalled packet) has no case. Details in `doc/coverage.rst`.
-- The top-level noise-free case has not passed on the linked netlist (`make gls-top-noise-free`): the first attempt, from a random start state, reached 22.9 GB in compilation and was stopped. A second attempt in four states was still running when this was written.
+- The top-level noise-free case has not passed on the linked netlist (`make gls-top-noise-free`). From a random start state the simulator reached 22.9 GB while compiling and was stopped. From unknown state in four states it ran four frames in order, but every output beat carried unknown data bits and one `tlast` beat an unknown `tuser`, which is not yet traced.
