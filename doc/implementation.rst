@@ -404,7 +404,7 @@ The flow settings are:
      - 206.5
      - 16.4
 
-Instances include tap, fill and decap cells and the buffers that repair adds. The total negative slack was 0 at both corners for every unit in the table. The layout itself, from floorplan to the corner report, took 2 min 34 s for ``bfec_regs``, 2 min 10 s for ``bfec_bch_dec``, 7 min 57 s for ``bfec_outer_dec`` and 13 min 10 s for ``bfec_rx_out``. ``make pnr`` (both small units with synthesis and equivalence) took 6 min 51 s. ``bfec_tx`` took 55 min 27 s with ``PNR_CORES=6`` on a machine at a load of 40 to 80, and peaked at 5.4 GB in detailed routing. Its global route first overflowed on 7,255 tracks and ended with every edge inside its capacity.
+Instances include tap, fill and decap cells and the buffers that repair adds. The total negative slack was 0 at both corners for every unit in the table. The layout itself, from floorplan to the corner report, took 2 min 34 s for ``bfec_regs``, 2 min 10 s for ``bfec_bch_dec``, 7 min 57 s for ``bfec_outer_dec`` and 13 min 10 s for ``bfec_rx_out``. ``make pnr`` (both small units with synthesis and equivalence) took 6 min 51 s. ``bfec_tx`` took 55 min 27 s with ``PNR_CORES=6`` on a machine at a load of 40 to 80, and peaked at 5.4 GB in detailed routing. Its global route first overflowed on 7,255 tracks and ended with 494 edges over their adjusted capacity, each with free tracks left, and detailed routing finished with no violation.
 
 ``bfec_outer_dec`` (68,799 cells), ``bfec_rx_out`` (160,833 cells with eight macros) and ``bfec_tx`` (314,489 cells) are past 40,000 cells and were laid out whole from the same config and constraints, by ``make pnr-<unit>``. They are not part of ``make pnr``.
 
