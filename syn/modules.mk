@@ -1,0 +1,26 @@
+# Sub-module tops laid out alone: file lists and parameter overrides (NAME=VALUE)
+WINDOW_PARTS := bfec_sc_win_sched bfec_sc_win_syn bfec_sc_win_rec bfec_sc_win_commit \
+  bfec_sc_win_track bfec_sc_win_dq bfec_sc_win_mem bfec_sc_win_drain
+SUB_MODULES := $(WINDOW_PARTS)
+
+$(foreach part,$(WINDOW_PARTS),$(eval module_filelists_$(part) := rtl/common.f rtl/window/window.f))
+
+# LAYOUT SETTINGS BY MODULE
+# The window parts have thousands of pins on a small core, so pins take every track.
+$(foreach part,$(WINDOW_PARTS),$(eval module_layout_$(part) := \
+  PLACE_PINS_ARGS='-min_distance 1 -min_distance_in_tracks'))
+
+# UNITS BUILT FROM PARTS
+# The window is too large to synthesize whole with headroom on a 24 GB machine, so its parts
+# are synthesized alone and joined under its own top. The flip logic has no clock and is
+# built with the top.
+unit_parts_bfec_sc_window := $(WINDOW_PARTS) bfec_bch_dec
+
+# INNER DECODER
+# One check-node unit, one layer stage of one codeword, and one codeword of six stages.
+LDPC_PARTS := bfec_ldpc_cnu bfec_ldpc_layer bfec_ldpc_codeword
+SUB_MODULES += $(LDPC_PARTS)
+$(foreach part,$(LDPC_PARTS),$(eval module_filelists_$(part) := rtl/common.f rtl/ldpc/ldpc.f))
+module_params_bfec_ldpc_layer := LAYER=0
+$(foreach part,$(LDPC_PARTS),$(eval module_layout_$(part) := \
+  PLACE_PINS_ARGS='-min_distance 1 -min_distance_in_tracks'))

@@ -61,7 +61,7 @@ Each figure names the make target that measured it. The accuracy figures come fr
 
 The default suite runs these top-level cases over 40 frames.
 
-Synthesis, layout and equivalence results are in `doc/implementation.rst`. Every unit synthesizes alone at the slow corner within the 2.083 ns clock by the placement estimate (`make synth-<unit>`). `bfec_regs`, `bfec_bch_dec`, `bfec_outer_dec` and `bfec_rx_out` are routed at both corners with no negative setup or hold slack, no unrouted net and no router DRC violation, and each routed netlist is proved equal to its RTL (`make pnr-<unit>`, `make eq-<unit>`). The framer's lock hysteresis and the delta queues' freedom from lost updates are proved without a depth bound by `make formal`. The window's commit stages with their tracker and queues are checked at a small size for lost updates, overflow and the stale rule, bounded at 8 cycles from reset. `make mutants` applies 30 one-line RTL faults to copies of the design, each against its own test.
+Synthesis, layout and equivalence results are in `doc/implementation.rst`. Every unit synthesizes alone at the slow corner within the 2.083 ns clock by the placement estimate (`make synth-<unit>`). `bfec_regs`, `bfec_bch_dec`, `bfec_outer_dec`, `bfec_rx_out` and `bfec_tx` are routed whole at both corners with no negative setup or hold slack, no unrouted net and no router DRC violation, and each routed netlist is proved equal to its RTL (`make pnr-<unit>`, `make eq-<unit>`). Sub-modules of the window and the inner decoder are synthesized and laid out as tops with parameters from `syn/modules.mk` (`make pnr-<module>`). One check-node unit and one layer stage of the inner decoder are routed clean and proved equal, and the window's drain routes with hold missed on its input ports. The synthesized netlist of every unit, and the routed ones of `bfec_regs`, `bfec_bch_dec` and `bfec_tx`, leave reset with every control output known when started from unknown state (`make gls-reset-<unit>`). `make synth` builds the full design from the unit netlists (5.2 million cells, the window from its parts) and times it linked as a whole, and the linked netlist leaves reset with every control output of `bfec_top` known (`make gls-reset-bfec_top`). The framer's lock hysteresis and the delta queues' freedom from lost updates are proved without a depth bound by `make formal`. `make mutants` applies 30 one-line RTL faults to copies of the design, each against its own test.
 
 ## Known issues
 
@@ -71,7 +71,7 @@ Synthesis, layout and equivalence results are in `doc/implementation.rst`. Every
 - The framer's slip test reads the parity of three codewords. At pre-FEC BER 5e-2 a burst over the alignment word is taken for a slip about 4% of the time, by estimate, and about 6% of real slips are missed at the first word.
 - A wrong-sign burst over all of codeword 0 of the first frame that the framer's hunt meets also inverts the zero bits of the header, so the hunt takes an inverted candidate and the lock comes three frames after the burst (`make test-framer-burst`).
 - The pre-FEC BER window is counted in frames at the handoff, so its inner corrections are exactly those of its frames, but staircase flips and outer corrections are added when they happen, up to about six frames later. Those of a window's last frames count in the next window.
-- `make synth` of the whole block has not been run: the units add up to about 5.8 million cells, and the window alone needed 14.5 GiB of the machine's 24 GB. The units are synthesized one at a time instead.
-- `bfec_tx`, `bfec_handoff`, `bfec_framer`, `bfec_ldpc_dec` and `bfec_sc_window` (0.3 to 2.8 million cells each) have not been laid out. Of these only the inner decoder can be built at a reduced size, or as modules that synthesize alone (`doc/arch/ldpc.rst`). Their placement estimates leave 1 to 71 ps of slack, and with an ideal clock the window's commit-to-queue path misses by 645 ps, so that path is the timing risk. The inner decoder's minimum tree, which missed by 278 ps with an ideal clock, now spans two register stages. The whole decoder has not been synthesized since that change.
+- Timed as a whole with an ideal clock (`make synth`), the design misses setup by 2.18 ns on the receive reset: `rx_rst_n` in `bfec_top` is `i_rst_n` gated with the receive enable and drives the reset of every receive unit through one gate. It needs a register in `bfec_top` before the units. The link step also needed 22.8 GB of the machine's 24 GB, so the full run does not fit with headroom, and its report of paths between units covers the framer and inner decoder only.
+- `bfec_handoff`, `bfec_framer`, `bfec_ldpc_dec` and `bfec_sc_window` (0.34 to 2.8 million cells each) have not been laid out whole. Of their sub-modules, one check-node unit and one layer stage of the inner decoder are routed clean, and the window's drain misses hold by 53 ps on inputs that feed registers almost directly, because the port minimum delay of 20 ps does not include the launching clock's latency. The other window parts have not been laid out.
+- The top-level noise-free case has not passed on the linked netlist (`make gls-top-noise-free`). From a random start state the simulator reached 22.9 GB while compiling and was stopped. From unknown state in four states it ran four frames in order, but every output beat carried unknown data bits and one `tlast` beat an unknown `tuser`, which is not yet traced.
 - Coverage (`make coverage`) met the 90% line and branch target in every unit and in total, with 2,592 of 2,594 lines (99.9%) and 978 of 981 branches (99.7%) by Verilator's coarse block and arm points, in a run without the inner decoder's own bench and with 28 of the 34 top-level cases. The five points left are in the window's commit stage. 75 of 104 cover bins were hit, and the missed ones are listed in `doc/coverage.rst`. The whole target and `.ci/run` have not been timed, and with the top-level build and cases the coverage step is expected to take CI past half an hour.
-- The synthesized netlist has not run a top-level test, because no full netlist exists. The gate-level reset check from unknown state has run on `bfec_regs` only (`make gls-reset-bfec_regs`).
