@@ -211,7 +211,7 @@ Full design
 
 We do not synthesize ``bfec_sc_window`` whole for this, because it needed 14.5 GiB alone and the machine has 24 GB shared with other jobs. Its parts (``syn/modules.mk``) are synthesized alone instead: the scheduler, syndrome store, records, commit stage, tracker, delta queues, block memory, drain and one ``bfec_bch_dec``, which the ten decoder instances share. The window top is synthesized with these as black boxes and its flip logic built in, and the part netlists are appended to its own. Note that a part taken alone gets the unit port budget on every port, so a part with a path from input to output (the records, commit stage, tracker and delta queues) is built for a budget it cannot meet. The linked timing shows what such a path really has.
 
-The first full run was taken from this branch's RTL, commit ``cf9b300`` for every unit, before the window and inner decoder changes reached the main line. Its unit figures are those of the tables above. This time the inner decoder was synthesized with 6 threads in 4 min 12 s and peaked at 8.7 GiB, the largest unit step.
+The first full run was taken from commit ``cf9b300`` for every unit, before the receive reset was registered and before the changes to the window's commit stages, the inner decoder's check-node tree, the handoff's burst rule and the framer's hunt. Its unit figures are those of the tables above. This time the inner decoder was synthesized with 6 threads in 4 min 12 s and peaked at 8.7 GiB, the largest unit step.
 
 .. list-table:: Full design linked from the unit netlists (``make synth``)
    :header-rows: 1
@@ -239,7 +239,7 @@ The link alone peaked at 22.8 GB, which leaves no headroom on this machine. It w
 
 The linked timing has no placement, no clock tree and no buffering of large nets, so it is the ideal-clock figure of the tables above and is pessimistic inside the units in the same way. Paths that stay inside one unit are judged by that unit's own estimate and layout. The paths that matter here are those that cross a unit boundary or a top port.
 
-Every one of the 1,000 worst endpoints starts at ``i_rst_n``. In ``bfec_top`` the receive reset ``rx_rst_n`` is ``i_rst_n`` gated with ``rx_cfg.rx_en``, and this one AND gate drives the synchronous reset of every receive unit. After the 833 ps input budget, the gate with 453 loads takes 1,398 ps, and the path then runs through the reset logic of the window's scheduler (``u_sc_window/u_sched/stale_map_r``) and of the output stage. Layout would buffer the net, but a buffer tree that spans five units does not fit behind a 40% input budget. The fix belongs in the RTL: register ``rx_rst_n`` in ``bfec_top`` (one flop for each receive unit) before it reaches the units, which costs one cycle of reset and enable latency. The 1,000 worst endpoints reach only down to -1,937 ps, so the run says nothing of other negative paths behind them, and it has to be repeated once the reset is registered.
+Every one of the 1,000 worst endpoints starts at ``i_rst_n``. In ``bfec_top`` the receive reset ``rx_rst_n`` is ``i_rst_n`` gated with ``rx_cfg.rx_en``, and this one AND gate drives the synchronous reset of every receive unit. After the 833 ps input budget, the gate with 453 loads takes 1,398 ps, and the path then runs through the reset logic of the window's scheduler (``u_sc_window/u_sched/stale_map_r``) and of the output stage. Layout would buffer the net, but a buffer tree that spans five units does not fit behind a 40% input budget. The fix belongs in the RTL: register ``rx_rst_n`` in ``bfec_top`` (one flop for each receive unit) before it reaches the units, which costs one cycle of reset and enable latency. The 1,000 worst endpoints reach only down to -1,937 ps, so the run says nothing of other negative paths behind them, and it has to be repeated once the reset is registered. The receive reset has since been registered in ``bfec_top``, one flop for each receive unit (``doc/interface.rst``, section "Reset timing"), and the full run has not been repeated on that design.
 
 Before the run was stopped, the report of paths between units covered the framer to the inner decoder only. Its worst path, from ``u_framer/o_valid`` to ``u_ldpc_dec/llr_r``, has 1,541 ps of slack. The other unit pairs and the paths to the top outputs were not reported.
 
@@ -326,7 +326,7 @@ Sub-module tops
 
 Cells and area include the macros. The negative slacks are paths from an input straight to an output of the part, which the unit port budget leaves 20% of the period. Inside the window these ports connect to registers of the neighbouring parts.
 
-The inner decoder's sub-module tops (``bfec_ldpc_cnu``, ``bfec_ldpc_layer`` with ``LAYER=0``, ``bfec_ldpc_codeword``) are in ``syn/modules.mk`` too. ``bfec_ldpc_codeword`` and the check-node tree with its extra register stage are not on this branch yet, so these were built from a copy of the inner decoder's development branch at commit ``da9d0d1`` with this flow, and the figures below describe that commit.
+The inner decoder's sub-module tops (``bfec_ldpc_cnu``, ``bfec_ldpc_layer`` with ``LAYER=0``, ``bfec_ldpc_codeword``) are in ``syn/modules.mk`` too. ``bfec_ldpc_codeword`` and the check-node tree with its extra register stage did not exist at ``cf9b300``, so these were built from commit ``da9d0d1`` with this flow, and the figures below describe that commit. Two small changes of the decoder came after it (the odd tree node and the last message-delay stage).
 
 Layout
 ------
@@ -561,7 +561,7 @@ Not run
 
 - Layout of ``bfec_handoff`` (336,069 cells) and ``bfec_framer`` (597,899 cells). Their pending changes had not been merged, and the machine's one large job at the time was the full synthesis. By ``bfec_tx`` (55 minutes, 5.4 GB for 314,489 cells) the handoff would take about an hour and the framer about two.
 - Layout of ``bfec_ldpc_dec`` and ``bfec_sc_window`` whole, which are 1.5 and 2.8 million cells.
-- Layout of ``bfec_ldpc_codeword`` (one codeword of six layer stages), and of the window parts other than the drain. The records, tracker, delta queues and commit stage miss the port budget alone on paths from input to output (see Sub-module tops), and the reduced sizes of the commit stage, queues and tracker (``NBANKS`` 8) are on the window's development branch only.
+- Layout of ``bfec_ldpc_codeword`` (one codeword of six layer stages), and of the window parts other than the drain. The records, tracker, delta queues and commit stage miss the port budget alone on paths from input to output (see Sub-module tops), and the reduced sizes of the commit stage, queues and tracker (``NBANKS`` 8) were not laid out.
 - A second attempt at ``bfec_sc_win_drain`` (see Layout).
 - Equivalence of any netlist of ``make synth`` before layout. The full design is not checked for equivalence as a whole.
 - The reset check on the routed netlists of ``bfec_outer_dec`` and ``bfec_rx_out``, which were not laid out again.

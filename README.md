@@ -12,10 +12,10 @@ Bradawl-FEC is a 400 Gb/s forward-error-correction decoder and framer for a cohe
 
 ## Features
 
-- Framer that searches all 1,152 lane offsets, with lock hysteresis, polarity restore after a cycle slip and a slip test that a burst over the alignment word cannot fool.
-- Inner QC-LDPC decoder, four codewords a cycle, three unrolled iterations of layered normalized min-sum.
-- Hard bits with one reliability bit each, with a burst rule that marks whole codewords unreliable.
-- Staircase window of five blocks in 224 macros, ten syndrome-domain BCH(1024,991) decoders, a reliability veto and in-flight tracking of syndrome updates.
+- Framer that searches all 1,152 lane offsets and qualifies each candidate on the zero bits of the header in the frame where it is found, with lock hysteresis, polarity restore after a cycle slip and a slip test that a burst over the alignment word cannot fool.
+- Inner QC-LDPC decoder, four codewords a cycle, three unrolled iterations of layered normalized min-sum, each layer in four clock stages.
+- Hard bits with one reliability bit each, with a burst rule that marks whole codewords unreliable on runs of saturated LLRs or many failed checks.
+- Staircase window of five blocks in 224 macros, ten syndrome-domain BCH(1024,991) decoders, a reliability veto, in-flight tracking of syndrome updates and delta queues merged in parallel behind a register stage.
 - Outer BCH decoder, row-code consistency check, descrambler and an output buffer that cuts through.
 - Transmit encoder and frame builder, 1,024-bit payload in, 1,152 coded bits out.
 - APB4 register file with configuration, saturating event counters of both paths (corrections per stage, uncorrectable, output and dropped frames, lock events and slips, transmitted frames, short and long transmit packets), a pre-FEC BER estimate over windows of received frames and interrupts; the software header is `include/bfec_regs.h`.
