@@ -3,9 +3,10 @@ prove
 
 [options]
 prove: mode prove
+prove: depth 12
 
 [engines]
-prove: abc pdr
+prove: smtbmc yices
 
 [script]
 read_slang -DSYNTHESIS bfec_pkg.sv bfec_gf_pkg.sv bfec_sc_win_pkg.sv bfec_sc_win_dq.sv dq_props.sv --top dq_props
