@@ -86,30 +86,30 @@ $(foreach block,$(SYN_BLOCKS),$(eval $(call \
 
 # The full design is built bottom-up: every unit alone, then bfec_top with the units as black
 # boxes, linked over the unit netlists as they are and timed as a whole.
-TOP_BUILD := $(SYN_BUILD)/bfec_top
-TOP_NETLISTS := $(TOP_BUILD)/bfec_top.v $(foreach unit,$(TOP_UNITS),$(call block_netlist,$(unit)))
+SYN_TOP_BUILD := $(SYN_BUILD)/bfec_top
+TOP_NETLISTS := $(SYN_TOP_BUILD)/bfec_top.v $(foreach unit,$(TOP_UNITS),$(call block_netlist,$(unit)))
 
-$(TOP_BUILD)/bfec_top.v: rtl/top/bfec_top.sv rtl/common.f $(SYN_SDC) tools/synth.tcl
-	$(call gatesyn_run,bfec_top,$(RTL_F),$(TOP_BUILD),,$(TOP_UNITS))
+$(SYN_TOP_BUILD)/bfec_top.v: rtl/top/bfec_top.sv rtl/common.f $(SYN_SDC) tools/synth.tcl
+	$(call gatesyn_run,bfec_top,$(RTL_F),$(SYN_TOP_BUILD),,$(TOP_UNITS))
 
 synth: $(TOP_NETLISTS)
-	rm -rf $(TOP_BUILD)/linked
-	mkdir -p $(TOP_BUILD)/linked
-	printf '%s\n' $(TOP_NETLISTS) > $(TOP_BUILD)/netlists.f
+	rm -rf $(SYN_TOP_BUILD)/linked
+	mkdir -p $(SYN_TOP_BUILD)/linked
+	printf '%s\n' $(TOP_NETLISTS) > $(SYN_TOP_BUILD)/netlists.f
 	SYN_TOP=bfec_top SYN_NETLISTS='$(TOP_NETLISTS)' SYN_INSTANCES='$(TOP_INSTANCES)' SYN_SDC='$(abspath $(SYN_SDC))' \
-	  SYN_LIBS='$(ASAP7_SS_LIBS) $(ASAP7_MACRO_LIBS)' SYN_OUT='$(TOP_BUILD)/linked' \
+	  SYN_LIBS='$(ASAP7_SS_LIBS) $(ASAP7_MACRO_LIBS)' SYN_OUT='$(SYN_TOP_BUILD)/linked' \
 	  SYN_THREADS='$(SYN_THREADS)' TMPDIR=/tmp \
-	  /usr/bin/time -v gatesyn tools/time_top.tcl > $(TOP_BUILD)/linked/time.log 2>&1; \
-	  rc=$$?; grep -E '^ERROR|Maximum resident|Elapsed' $(TOP_BUILD)/linked/time.log; \
+	  /usr/bin/time -v gatesyn tools/time_top.tcl > $(SYN_TOP_BUILD)/linked/time.log 2>&1; \
+	  rc=$$?; grep -E '^ERROR|Maximum resident|Elapsed' $(SYN_TOP_BUILD)/linked/time.log; \
 	  [ $$rc -eq 0 ] || exit $$rc; \
-	  [ -s $(TOP_BUILD)/linked/paths_out.txt ] || { echo 'link stopped before its last report'; exit 1; }
+	  [ -s $(SYN_TOP_BUILD)/linked/paths_out.txt ] || { echo 'link stopped before its last report'; exit 1; }
 	@for unit in $(TOP_UNITS); do \
 	  printf '%-16s ' $$unit; grep -h 'FLOW-040' $(SYN_BUILD)/$$unit/synth.log | cut -c 16-; \
 	done
-	@cat $(TOP_BUILD)/linked/slack.txt $(TOP_BUILD)/linked/area.txt
+	@cat $(SYN_TOP_BUILD)/linked/slack.txt $(SYN_TOP_BUILD)/linked/area.txt
 	@echo 'worst paths between units:'
 	@sed -n 's/^Endpoint \(.*\), slack \([-0-9.]*\), from \(.*\)/\2 \3 -> \1/p' \
-	  $(TOP_BUILD)/linked/crossing.txt | sort -g | head -n 5
+	  $(SYN_TOP_BUILD)/linked/crossing.txt | sort -g | head -n 5
 
 # LAYOUT
 # The stock flow runs with laypnr in place of openroad and takes the netlist above as it
@@ -216,7 +216,7 @@ $(addprefix gls-reset-routed-,$(SYN_UNITS)): gls-reset-routed-%:
 	$(call gls_reset_run,$*,$(call pnr_results,$*)/6_final.v,$(PNR_BUILD)/$*/gls)
 
 gls-reset-bfec_top: $(TOP_NETLISTS)
-	$(call gls_reset_run,bfec_top,$(TOP_NETLISTS),$(TOP_BUILD)/gls)
+	$(call gls_reset_run,bfec_top,$(TOP_NETLISTS),$(SYN_TOP_BUILD)/gls)
 
 # The top-level noise-free case on the linked netlist, checked against the model as in RTL,
 # over fewer frames.
@@ -224,10 +224,10 @@ GLS_TOP_SEED := 11
 GLS_TOP_FRAMES ?= 4
 .PHONY: gls-top-noise-free
 gls-top-noise-free: $(TOP_NETLISTS) $(MODEL_SO)
-	mkdir -p $(TOP_BUILD)/gls
+	mkdir -p $(SYN_TOP_BUILD)/gls
 	/usr/bin/time -v $(call sim_run,bfec_tb,$(GLS_TOP_SEED),-nospecify -f $(MACRO_F) \
 	  $(GLS_PACKAGES) $(TOP_NETLISTS) $(shell grep "^dv/" $(TOP_TB_F)) $(GLS_CELL_MODELS) \
 	  $(call sim_dpi,$(MODEL_SO)) $(call sim_random_state,$(GLS_TOP_SEED),bfec_top) \
-	  +test=noise-free +frames=$(GLS_TOP_FRAMES)) > $(TOP_BUILD)/gls/noise-free.log 2>&1; \
-	  rc=$$?; grep -E 'TEST PASSED|Error|Maximum resident|Elapsed' $(TOP_BUILD)/gls/noise-free.log | head; \
-	  [ $$rc -eq 0 ] && grep -q '^TEST PASSED' $(TOP_BUILD)/gls/noise-free.log
+	  +test=noise-free +frames=$(GLS_TOP_FRAMES)) > $(SYN_TOP_BUILD)/gls/noise-free.log 2>&1; \
+	  rc=$$?; grep -E 'TEST PASSED|Error|Maximum resident|Elapsed' $(SYN_TOP_BUILD)/gls/noise-free.log | head; \
+	  [ $$rc -eq 0 ] && grep -q '^TEST PASSED' $(SYN_TOP_BUILD)/gls/noise-free.log
