@@ -61,7 +61,7 @@ Each figure names the make target that measured it. The accuracy figures come fr
 
 The default suite runs these top-level cases over 40 frames.
 
-Synthesis, layout and equivalence results are in `doc/implementation.rst`. Every unit synthesizes alone at the slow corner within the 2.083 ns clock by the placement estimate (`make synth-<unit>`). `bfec_regs`, `bfec_bch_dec`, `bfec_outer_dec`, `bfec_rx_out` and `bfec_tx` are routed whole at both corners with no negative setup or hold slack, no unrouted net and no router DRC violation, and each routed netlist is proved equal to its RTL (`make pnr-<unit>`, `make eq-<unit>`). Sub-modules of the window and the inner decoder are synthesized and laid out as tops with parameters from `syn/modules.mk` (`make pnr-<module>`). One check-node unit and one layer stage of the inner decoder are routed clean and proved equal, and the window's drain routes with hold missed on its input ports. The synthesized netlist of every unit, and the routed ones of `bfec_regs`, `bfec_bch_dec` and `bfec_tx`, leave reset with every control output known when started from unknown state (`make gls-reset-<unit>`). `make synth` builds the full design from the unit netlists (5.2 million cells, the window from its parts) and times it linked as a whole, and the linked netlist leaves reset with every control output of `bfec_top` known (`make gls-reset-bfec_top`). The framer's lock hysteresis and the delta queues' freedom from lost updates are proved without a depth bound by `make formal`. `make mutants` applies 30 one-line RTL faults to copies of the design, each against its own test.
+Synthesis, layout and equivalence results are in `doc/implementation.rst`, each with the commit it describes. `bfec_regs`, `bfec_bch_dec`, `bfec_outer_dec`, `bfec_rx_out` and `bfec_tx` were routed whole at both corners with no negative setup or hold slack, no unrouted net and no router DRC violation, and each routed netlist was proved equal to its RTL (`make pnr-<unit>`, `make eq-<unit>`). Sub-modules of the window and the inner decoder are synthesized and laid out as tops with parameters from `syn/modules.mk` (`make pnr-<module>`), and one check-node unit and one layer stage of the inner decoder are routed clean and proved equal. The synthesized netlist of every unit, and the routed ones of `bfec_regs`, `bfec_bch_dec` and `bfec_tx`, leave reset with every control output known when started from unknown state (`make gls-reset-<unit>`). `make synth` synthesizes every unit alone and times `bfec_top` linked over their netlists. The framer's lock hysteresis and the delta queues' freedom from lost updates are proved without a depth bound by `make formal`, and the commit stages with the queues to a depth of 8 cycles. `make mutants` applies 30 one-line RTL faults to copies of the design, each against its own test.
 
 ## Known issues
 
@@ -70,8 +70,10 @@ Synthesis, layout and equivalence results are in `doc/implementation.rst`. Every
 - The burst rule marks codewords by runs of saturated LLRs, so it relies on the input scale that the interface sets (a noise-free bit at +-12). At that scale it marks 0.15% of codewords at pre-FEC BER 1e-2 and 0.10% at 5e-3 under AWGN, and every codeword touched by a saturated burst of 10 or more LLRs. At 14 and 16 steps per unit amplitude the share at 1e-2 grows to 7.7% and 46% (`make test-model-burst`). A wrong-sign burst that is not saturated is marked only where a codeword fails 20 or more checks.
 - The framer's slip test reads the parity of three codewords. At pre-FEC BER 5e-2 a burst over the alignment word is taken for a slip about 4% of the time, by estimate, and about 6% of real slips are missed at the first word.
 - A wrong-sign burst over all of codeword 0 of the first frame that the framer's hunt meets also inverts the zero bits of the header, so the hunt takes an inverted candidate and the lock comes three frames after the burst (`make test-framer-burst`).
-- The pre-FEC BER window is counted in frames at the handoff, so its inner corrections are exactly those of its frames, but staircase flips and outer corrections are added when they happen, up to about six frames later. Those of a window's last frames count in the next window.
-- Timed as a whole with an ideal clock (`make synth`), the design misses setup by 2.18 ns on the receive reset: `rx_rst_n` in `bfec_top` is `i_rst_n` gated with the receive enable and drives the reset of every receive unit through one gate. It needs a register in `bfec_top` before the units. The link step also needed 22.8 GB of the machine's 24 GB, so the full run does not fit with headroom, and its report of paths between units covers the framer and inner decoder only.
-- `bfec_handoff`, `bfec_framer`, `bfec_ldpc_dec` and `bfec_sc_window` (0.34 to 2.8 million cells each) have not been laid out whole. Of their sub-modules, one check-node unit and one layer stage of the inner decoder are routed clean, and the window's drain misses hold by 53 ps on inputs that feed registers almost directly, because the port minimum delay of 20 ps does not include the launching clock's latency. The other window parts have not been laid out.
-- The top-level noise-free case has not passed on the linked netlist (`make gls-top-noise-free`). From a random start state the simulator reached 22.9 GB while compiling and was stopped. From unknown state in four states it ran four frames in order, but every output beat carried unknown data bits and one `tlast` beat an unknown `tuser`, which is not yet traced.
-- Coverage (`make coverage`) met the 90% line and branch target in every unit and in total, with 2,592 of 2,594 lines (99.9%) and 978 of 981 branches (99.7%) by Verilator's coarse block and arm points, in a run without the inner decoder's own bench and with 28 of the 34 top-level cases. The five points left are in the window's commit stage. 75 of 104 cover bins were hit, and the missed ones are listed in `doc/coverage.rst`. The whole target and `.ci/run` have not been timed, and with the top-level build and cases the coverage step is expected to take CI past half an hour.
+- The pre-FEC BER window is counted in frames at the handoff, so its inner corrections are exactly those of its frames, but staircase flips and outer corrections are added when they happen, up to about six frames later.
+- A decode of the oldest set that the window refuses for lack of queue room is never decoded again, because that pass is the last one that holds the set. Refusals are counted (`CNT_REFUSED`) and need four entries in one bank's queue.
+- The commit-stage proof is bounded at 8 cycles (`make formal-window`). A code read while its delta waits in the queue's input stage needs 10 cycles, so that case rests on `test-window-staged` and the bound assertions that every window case runs. The queue input stage came after the review of the window's plan and was not reviewed again. No bench case resets the window for one cycle in mid-pass.
+- The one full run of `make synth` describes commit `cf9b300`, before the receive reset was registered and before the changes to the window, inner decoder, handoff and framer: 5.2 million cells, 624,044 flops, and a setup miss of 2.18 ns with an ideal clock on the then combinational receive reset, which is now registered. Its link step needed 22.8 GB of the machine's 24 GB, so the full run does not fit with headroom, and it reported the paths between the framer and the inner decoder only. It has not been repeated on the current design.
+- `bfec_handoff`, `bfec_framer`, `bfec_ldpc_dec` and `bfec_sc_window` have not been laid out whole, and the layouts of `bfec_outer_dec` and `bfec_rx_out` describe earlier commits. Of the sub-modules, the window's drain misses hold by 53 ps on inputs that feed registers almost directly, because the port minimum delay of 20 ps does not include the launching clock's latency, and the other window parts have not been laid out. The whole inner decoder and the whole window have not been synthesized since their timing changes.
+- Timed as parts alone by the synthesis estimate, the framer's two aligner selects keep 41 and 46 ps, and the window's commit decision, grouping stage and queue merge 65, 45 and 36 ps (-137, -167 and -76 ps with an ideal clock), below the 100 ps that a unit should keep.
+- The top-level noise-free case has not passed on the linked netlist of `cf9b300` after two attempts (`make gls-top-noise-free`). From a random start state the simulator reached 22.9 GB while compiling and was stopped. From unknown state in four states it ran four frames in order, but every output beat carried unknown data bits and one `tlast` beat an unknown `tuser`, which is not yet traced.
