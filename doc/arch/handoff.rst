@@ -79,7 +79,7 @@ Ports
    * - ``o_ev_inner_corr``
      - out
      - 11
-     - inner corrections of one word, zero in cycles without a count
+     - inner corrections of one word, four cycles after the word arrives, zero in cycles without a count
 
 Operation
 ~~~~~~~~~

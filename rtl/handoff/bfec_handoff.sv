@@ -262,13 +262,22 @@ module bfec_handoff
     for (int w = 0; w < CW_PER_CYCLE; w++) flips_in[w] = hard_in[w] ^ i_cw[w].ch_sign;
   end
 
+  logic [$bits(o_ev_inner_corr)-1:0] corr_count;
+
   bfec_handoff_corr u_corr (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(i_valid),
       .i_flips(flips_in),
-      .o_count(o_ev_inner_corr)
+      .o_count(corr_count)
   );
+
+  // The count waits one stage more, as the released words do, so that the next frame's first
+  // word is counted after o_blk_done of the frame before it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) o_ev_inner_corr <= '0;
+    else o_ev_inner_corr <= corr_count;
+  end
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -11,7 +11,7 @@ module tb_handoff;
   localparam int LAT_DONE = 3;
   localparam int LAT_CSYN = 3;
   localparam int LAT_EOS = 19;
-  localparam int LAT_CORR = 3;
+  localparam int LAT_CORR = 4;
 
   localparam int RUN_MAX = 15;  // runs are counted up to this length at a boundary
   localparam int MAX_DEC_LAT = 40;
