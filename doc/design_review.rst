@@ -135,7 +135,7 @@ The change that split the inner decoder's minimum tree over two register stages 
    * - L4
      - Six more cycles must not push the receive path past 1,800 cycles from a frame's last input to its last output.
      - none
-     - The path goes from 1,638 to 1,644 cycles.
+     - The decoder alone takes the path from 1,638 to 1,644 cycles. With the registered input, the handoff release stage and the framer's qualification stage it is 1,647 cycles (``make test-top-full-rate``).
      - ``test-top-full-rate``
 
 Burst rule on saturated runs

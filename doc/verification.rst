@@ -293,153 +293,180 @@ Running
 Results
 -------
 
-We ran the 33 cases with ``make -k -j3`` and the target of each case, on a shared eight-core machine, against the design as committed with its transmit path, window and register map. The whole run took 10 minutes of wall time. Times include compilation (about 2 s) and were taken at a machine load between 15 and 30, which slows the simulator to a half or a third of its quiet speed of about 700 cycles a second.
+The last full run is the test step of ``.ci/run`` (``make -j8 test``) on an eight-core machine that was also running ``make coverage``, against the design with the registered resets, the reworked burst rule, the qualified hunt, the four-stage check-node pipeline and the restructured commit stages of the window. It took 468 s of wall time for every unit and top-level test. Times include compilation. All 79 unit and model tests passed.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 10 10 58
+   :widths: 26 10 10 54
 
    * - Case
      - Result
      - Time (s)
      - Note
+   * - ``awgn-1e3``
+     - pass
+     - 40
+     -
    * - ``noise-free``
      - pass
-     - 65
-     - 10 frames out, latency 1,644 cycles
-   * - ``awgn-1e3``, ``awgn-5e3``, ``awgn-1e2``
+     - 44
+     - 10 frames out, latency 1,647 cycles
+   * - ``awgn-5e3``
      - pass
-     - 39 to 48
-     - no frame flagged
+     - 42
+     -
+   * - ``awgn-1e2``
+     - pass
+     - 43
+     -
    * - ``gaps-random``
      - pass
-     - 88
-     - latency 2,064 to 2,196 cycles with 70% input valid
+     - 45
+     - latency 2,067 to 2,201 cycles with 70% input valid
+   * - ``duty-874``
+     - pass
+     - 50
+     - latency 1,812 to 1,814 cycles
+   * - ``pass-budget``
+     - pass
+     - 57
+     -
    * - ``full-rate``
      - pass
-     - 80
-     - 38 frames, latency 1,644 cycles for every frame
-   * - ``bp-full``
-     - pass
-     - 65
-     - 2 whole frames dropped, the first at frame 16, 14 frames after lock
+     - 73
+     - 38 frames, latency 1,647 cycles for every frame
    * - ``bp-937``
      - pass
-     - 70
-     - 38 frames, no loss
-   * - ``duty-874``, ``pass-budget``, ``gap-invariance``
+     - 71
+     - 38 frames, no loss, latency 1,733 to 1,735 cycles
+   * - ``bp-full``
      - pass
-     - 36 to 65
+     - 73
+     - 2 whole frames dropped, the first at frame 16
+   * - ``slip``
+     - pass
+     - 66
      -
-   * - ``slip``, ``burst-rows``, ``crossing-decodes``, ``align-like``
+   * - ``burst-rows``
      - pass
-     - 42 to 50
+     - 59
      -
-   * - ``los-relock``, ``los-midframe``
+   * - ``align-like``
      - pass
-     - 48, 64
-     - every frame, flagged ones included, equal to the model's
-   * - ``outer-burst``, ``circulant-bursts``
-     - pass
-     - 62, 70
+     - 57
      -
-   * - ``first-codeword-burst``, ``start-field-burst``, ``row-burst``
+   * - ``crossing-decodes``
      - pass
-     - 35 to 40
+     - 61
+     -
+   * - ``gap-invariance``
+     - pass
+     - 81
+     -
+   * - ``los-relock``
+     - pass
+     - 66
+     -
+   * - ``los-midframe``
+     - pass
+     - 66
+     -
+   * - ``outer-burst``
+     - pass
+     - 72
      -
    * - ``circulant-burst``
      - fail
-     - 37
-     - frames 6 and 7 flagged, by the design and the model alike (below)
-   * - ``counters``
-     - fail
-     - 73
-     - noise-free run passes. AWGN runs: ``CNT_REFUSED`` 0 and ``CNT_STALE`` 3 where the model counts 3 and 5, identical without and with gaps, every other counter equal to the model
+     - 54
+     - known failure: frames 6 and 7 flagged, by the design and the model alike (below)
+   * - ``first-codeword-burst``
+     - pass
+     - 56
+     -
+   * - ``start-field-burst``
+     - pass
+     - 55
+     -
+   * - ``row-burst``
+     - pass
+     - 54
+     -
+   * - ``circulant-bursts``
+     - pass
+     - 68
+     -
    * - ``apb-access``
      - pass
-     - 38
+     - 56
      -
    * - ``rx-disable``
-     - fail
-     - 42
-     - a data beat after the waiting one before the closing beat, and relock one frame late (below)
-   * - ``rx-abort``
      - pass
-     - 94
-     - ``RX_EN`` cleared from cycle 2,456 with a beat waiting in a 16-cycle stall, one packet closed early
-   * - ``reset-midtraffic``
-     - fail
-     - 81
-     - lock on frame 2 of the new stream instead of frame 1 (below)
+     - 52
+     -
    * - ``irq-loss``
      - pass
-     - 59
-     - ``o_irq`` 10 cycles after the word that completes the missed alignment word
-   * - ``loopback``, ``loopback-awgn``
+     - 42
+     -
+   * - ``counters``
      - pass
-     - 80, 69
-     - 20 and 17 line frames bit-exact with the model, ``o_tx_tready`` high 2 cycles after ``TX_EN`` applies
-   * - ``tx-restart``, ``tx-align-like``
+     - 98
+     -
+   * - ``rx-abort``
      - pass
-     - 75, 70
+     - 51
+     -
+   * - ``reset-midtraffic``
+     - pass
+     - 57
+     -
+   * - ``loopback``
+     - pass
+     - 53
+     -
+   * - ``loopback-awgn``
+     - pass
+     - 54
+     -
+   * - ``tx-restart``
+     - pass
+     - 57
+     -
+   * - ``tx-align-like``
+     - pass
+     - 50
      -
    * - ``tx-cut``
-     - fail
-     - 36
-     - a word of the abandoned frame leaves on the line after ``TX_EN`` is set again (below)
-
-With ``make -k -j3 test-top-full-rate test-top-bp-full test-top-bp-937 TOP_LONG_FRAMES=110``, ``full-rate`` released 108 frames, all correct, each with a latency of 1,644 cycles, ``bp-937`` released 108 frames with no loss, and ``bp-full`` released 101 frames and dropped 7 whole frames, the first at frame 16. Each took about 150 s.
-
-Reset, transmit and BER cases
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-After the path resets became registered, the transmit counters were added and the BER window moved to the handoff, we ran the cases below with their own targets, two or three at a time, at a machine load of 50 to 80. The other cases were not run again against that design.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 10 10 58
-
-   * - Case
-     - Result
-     - Time (s)
-     - Note
-   * - ``reset-midtraffic``, ``rx-disable``
      - pass
-     - 131, 167
-     - lock on frame 1 of the new stream and on frame 13, so the word of the first cycle after each receive reset was taken and no decoy was
-   * - ``reset-one-cycle``
-     - fail
-     - 77
-     - the ports behave as specified and every frame is correct, but four design assertions fire (below)
+     - 56
+     -
    * - ``x-start``
-     - fail
-     - 99
-     - the control outputs are known in all 2,951 cycles after reset and every frame is correct, but eight design assertions fire at the first clock edge (below)
-   * - ``tx-counters``, ``tx-reset``
      - pass
-     - 117, 70
-     - 20 and 17 line frames bit-exact with the model, 3 short and 2 long packets counted, ``o_tx_tready`` first high 2 cycles after ``TX_EN`` applies
+     - 51
+     -
+   * - ``tx-counters``
+     - pass
+     - 50
+     -
+   * - ``reset-one-cycle``
+     - pass
+     - 59
+     -
+   * - ``tx-reset``
+     - pass
+     - 43
+     -
    * - ``ber-step``
-     - pass
-     - 124
-     - ``BER_COUNT`` 1,070 and 1,081 in the two windows before the step, equal to the model's inner corrections, and 10,530 and 10,828 in the two after it, against 10,205 and 10,180 inner corrections
-   * - ``counters``, ``apb-access``, ``irq-loss``, ``noise-free``
-     - pass
-     - 91 to 182
-     -
-   * - ``loopback``, ``loopback-awgn``, ``tx-restart``, ``tx-cut``, ``tx-align-like``
-     - pass
-     - 100 to 184
-     -
+     - fail
+     - 56
+     - failed in this run, one word of the next frame counted in the closing window (below); passes since the fix
+
+@@LONG
 
 Failures
 ~~~~~~~~
 
-The ``counters``, ``rx-disable``, ``reset-midtraffic`` and ``tx-cut`` failures of the full run above no longer occur in these runs.
-
-- ``circulant-burst``. Inverting all 32 information bits of one circulant gives another inner codeword with every check satisfied, so the burst rule does not fire and the 32 wrong bits leave the inner decoder saturated and reliable. With ``REL_CFG.THRESH`` at its reset value of 24 the column codes that would correct them are vetoed, and frames 6 and 7 come out flagged, in the design and in the model. With ``TOP_ARGS=+rel_thresh=64``, where no bit is reliable, the case passes in both. It stays as it is until the architecture settles whether this burst must be recovered.
-- ``reset-one-cycle``. With ``i_rst_n`` low in cycle 2,548 only, ``bfec_regs_cnt`` ``a_monotonic`` fires at the end of cycle 2,549, and ``bfec_framer_lock`` ``a_offset_held`` and ``bfec_rx_out_axi`` ``a_tvalid_held`` and ``a_beat_stable`` at the end of cycle 2,550. Each compares a value with its ``$past`` across the reset, and its disable condition never sees the reset low at a clock tick when the pulse lasts one cycle. The testbench's own ``a_rx_hold`` had the same fault and now samples ``rst_n`` in its antecedent.
-- ``x-start``. At the first clock edge, with ``i_rst_n`` low, ``a_no_x_ctrl`` of the eight RAM wrappers of the output buffer reports an unknown RAM control. The case passed before the path resets became registered, and the registered copy of the reset is itself unknown in that cycle.
+- ``circulant-burst``. Inverting all 32 information bits of one circulant gives another inner codeword with every check satisfied. No LLR run is saturated long enough and no codeword fails 20 checks, so the burst rule does not fire and the 32 wrong bits leave the inner decoder saturated and reliable. The column codes that would correct them are vetoed, and frames 6 and 7 come out flagged, in the design and in the model alike. No frame passes wrong. The case stays in ``dv/known_failures.txt``.
+- ``ber-step``. In this run ``BER_COUNT`` of the two windows before the step read 1,071 and 1,096 against 1,070 and 1,081 inner corrections of their frames. The handoff's new release stage had moved its frame event one cycle later while the correction count kept its timing, so the first word of the next frame was counted in the closing window. The count now passes through one more register, and ``ber-step``, ``counters`` and the five handoff cases pass with it. The whole suite was not run again after that fix.
 
 Not checked yet
 ---------------

@@ -91,7 +91,7 @@ Register stage 0 holds the input word. Layer stage ``k`` (0..5) works on layer `
    * - 1 to 24
      - channel hard decisions of the 256 information bits, and from stage 4 the unsatisfied count
 
-A layer stage takes 4 cycles, an iteration 8, and the decoder 25 (the input register and six layer stages). The fourth stage added 6 cycles to the decoder, and so to the receive path's latency from a frame's last input to its last output. That latency is 1,644 cycles at full rate in ``make test-top-full-rate``, against 1,638 with three-stage layers and the limit of 1,800.
+A layer stage takes 4 cycles, an iteration 8, and the decoder 25 (the input register and six layer stages). The fourth stage added 6 cycles to the decoder, and so to the receive path's latency from a frame's last input to its last output. With three more cycles from the registered input, the handoff's release stage and the framer's qualification stage, that latency is 1,647 cycles at full rate in ``make test-top-full-rate``, against 1,638 before these changes and the limit of 1,800.
 
 Every datapath register of stage ``t`` loads only when stage ``t - 1`` holds a valid word. A gap in ``i_valid`` therefore moves down the pipe as a bubble and leaves the data registers as they were, which saves their clock power at the 87% input duty of a 400 Gb/s payload. The delay lines below load on the same enables, so they stay aligned with their codeword across any gap pattern.
 

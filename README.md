@@ -47,7 +47,7 @@ Each figure names the make target that measured it. The accuracy figures come fr
 
 | Requirement | Target | Measured | Make target |
 |---|---|---|---|
-| Latency, a frame's last input to its last output, full rate | at most 1,800 cycles | 1,644 cycles, every frame | `make test-top-full-rate` |
+| Latency, a frame's last input to its last output, full rate | at most 1,800 cycles | 1,647 cycles, every frame | `make test-top-full-rate` |
 | Fixed-point loss against the floating-point model at post-FEC BER 1e-5 | at most 0.1 dB | 0.034 dB | `make perf MODEL_JOBS=2` |
 | Post-FEC BER at pre-FEC BER 1.0e-2, over 2 x 10^8 payload bits | below 1e-6 | no bit in error | `make perf MODEL_JOBS=2` |
 | Unflagged frames that differ from the payload, over the BER sweeps | zero | zero in about 18,000 frames | `make perf MODEL_JOBS=2` |
