@@ -460,7 +460,7 @@ The last full run is the test step of ``.ci/run`` (``make -j8 test``) on an eigh
      - 56
      - failed in this run, one word of the next frame counted in the closing window (below); passes since the fix
 
-@@LONG
+With ``make -k -j3 test-top-full-rate test-top-bp-full test-top-bp-937 TOP_LONG_FRAMES=110`` on the same design with the correction-count fix, ``full-rate`` released 108 frames, all correct, each with a latency of 1,647 cycles, ``bp-937`` released 108 frames with no loss, and ``bp-full`` released 101 frames and dropped 7 whole frames, the first at frame 16. Each took about 65 s.
 
 Failures
 ~~~~~~~~
