@@ -82,6 +82,15 @@ module bfec_tb;
     forever #(CLK_PERIOD / 2) clk = ~clk;
   end
 
+  // POWER-UP
+  // The registered path resets start at random values, so a unit can run its first cycle on
+  // random state before its reset copy takes i_rst_n. The design's assertions start after that.
+  initial begin
+    $assertoff(0, u_dut);
+    repeat (2) @(posedge clk);
+    $asserton(0, u_dut);
+  end
+
   // RUN STATE
   // Cycle n is the one that ends with the n-th rising edge. The per-cycle block samples the
   // outputs of cycle n at that edge and drives the inputs of cycle n+1. At a falling edge,
