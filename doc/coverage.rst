@@ -58,7 +58,9 @@ Variables of the make target: ``COV_UNITS`` (the benches, every unit bench and `
 Results
 -------
 
-The figures below were taken on the eight-core machine shared with other jobs, from the per-bench targets of ``make coverage`` (``make coverage-<bench>``) followed by ``make coverage-report``, because the whole target did not fit in the time we had (see "Benches under Verilator"). Every unit bench ran in full, except that of the inner decoder, of which only ``ldpc-pkg`` ran. Of the 34 top-level cases, 28 ran. The known failure ``circulant-burst`` failed as under the simulator, and the other 27 passed. ``full-rate``, ``bp-937``, ``gaps-random`` and the three AWGN cases did not run.
+The last whole run was ``make coverage`` on the eight-core machine (then a step of ``.ci/run``, which now leaves it out), against the design with the registered path resets, the reworked burst rule, the qualified hunt, the four-stage check-node pipeline and the restructured commit stages of the window. It took 2,321 s. Every one of the 70 cases of the unit benches passed under Verilator. Every top-level case failed at the first clock edge, so the make target failed, the total is reported as not measured, and no cover bin was counted.
+
+The top-level cases failed on design assertions of several units (delta-queue overflow, output buffer bound, framer events) at 1 ns. The path resets are registered in ``bfec_top`` and, with ``+verilator+rand+reset+2``, their flops start at random values like every other variable. A unit whose copy starts high runs its first cycle on random state before the copy takes ``i_rst_n``, and its assertions see that cycle. The same case passed with every variable starting at zero. The testbench now switches the design's assertions off for the first two reset cycles. That change passes in the simulator, but the top-level build under Verilator was not repeated with it, so the top-level figures and the cover bins of this run are missing.
 
 .. list-table::
    :header-rows: 1
@@ -76,47 +78,43 @@ The figures below were taken on the eight-core machine shared with other jobs, f
      - none
      - met
    * - framer
-     - 229 of 229 (100%)
-     - 74 of 74 (100%)
+     - 256 of 256 (100%)
+     - 76 of 76 (100%)
      - met
    * - handoff
-     - 169 of 169 (100%)
-     - 74 of 74 (100%)
+     - 247 of 247 (100%)
+     - 102 of 102 (100%)
      - met
    * - ldpc
-     - 94 of 94 (100%)
-     - 44 of 44 (100%)
+     - 128 of 128 (100%)
+     - 51 of 52 (98.1%)
      - met
    * - out
      - 428 of 428 (100%)
-     - 201 of 201 (100%)
+     - 200 of 201 (99.5%)
      - met
    * - outer
      - 358 of 358 (100%)
      - 106 of 106 (100%)
      - met
    * - regs
-     - 165 of 165 (100%)
-     - 42 of 42 (100%)
+     - 174 of 174 (100%)
+     - 44 of 44 (100%)
      - met
    * - tx
      - 246 of 246 (100%)
      - 136 of 136 (100%)
      - met
    * - window
-     - 773 of 775 (99.7%)
-     - 262 of 265 (98.9%)
+     - 828 of 832 (99.5%)
+     - 272 of 277 (98.2%)
      - met
-   * - total
-     - 2,592 of 2,594 (99.9%)
-     - 978 of 981 (99.7%)
+   * - total, unit benches only
+     - 2,795 of 2,799 (99.9%)
+     - 1,026 of 1,033 (99.3%)
      - met
 
-The inner decoder's row comes from the top-level cases, which reach every block and arm of it, and ``common`` from ``ldpc-pkg``, which alone calls ``info_circ`` and ``info_offset`` of ``bfec_ldpc_pkg`` at run time.
-
-The points left in the window are all in the commit stage ``bfec_sc_win_commit``: the stale marking of a code whose crossing delta is in flight (two lines and their ``if`` arm), and the saturation arms of the queue rank and of the queue room (``?:`` clamps at ``DQ_CROSS`` and ``DQ_DEPTH``). The ``storm`` and ``pressure`` cases do not reach them. The commit stage is being restructured, so we have not added a case for the present code.
-
-``bfec_top`` has no points of its own, because it holds only instances and continuous assignments.
+These are the unit benches alone. The inner decoder's row comes from its own bench. ``bfec_top`` has no points of its own, because it holds only instances and continuous assignments.
 
 The figures are high because Verilator's points are coarse. A line reached with one value counts as covered whatever its other values, and continuous assignments carry no point.
 
@@ -125,7 +123,7 @@ Cover points
 
 The cover points of the test plan are the covergroups of the top-level testbench. Under ``--coverage-user`` Verilator counts each bin and each bin of a plain cross, but ``get_coverage()`` returns 0 and ``binsof`` is ignored, so the report lists every bin as hit or ``MISSED`` from the coverage file, not a percentage. A missed bin does not fail the make target.
 
-In the run above the bins were hit as follows.
+The last whole run counted no bin, because every top-level case failed (see Results). In an earlier run of 28 top-level cases under Verilator, on the design before the path resets were registered, the bins were hit as follows.
 
 .. list-table::
    :header-rows: 1
