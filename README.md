@@ -74,7 +74,7 @@ Synthesis, layout and equivalence results are in `doc/implementation.rst`, each 
 - A decode of the oldest set that the window refuses for lack of queue room is never decoded again, because that pass is the last one that holds the set. Refusals are counted (`CNT_REFUSED`) and need four entries in one bank's queue.
 - The commit-stage proof is bounded at 8 cycles (`make formal-window`). A code read while its delta waits in the queue's input stage needs 10 cycles, so that case rests on `test-window-staged` and the bound assertions that every window case runs. The queue input stage came after the review of the window's plan and was not reviewed again. No bench case resets the window for one cycle in mid-pass.
 - The one full run of `make synth` describes commit `cf9b300`, before the receive reset was registered and before the changes to the window, inner decoder, handoff and framer: 5.2 million cells, 624,044 flops, and a setup miss of 2.18 ns with an ideal clock on the then combinational receive reset, which is now registered. Its link step needed 22.8 GB of the machine's 24 GB, so the full run does not fit with headroom, and it reported the paths between the framer and the inner decoder only. It has not been repeated on the current design.
-- `bfec_handoff`, `bfec_framer`, `bfec_ldpc_dec` and `bfec_sc_window` have not been laid out whole, and the layouts of `bfec_outer_dec` and `bfec_rx_out` describe earlier commits. Of the sub-modules, the window's drain misses hold by 53 ps on inputs that feed registers almost directly, because the port minimum delay of 20 ps does not include the launching clock's latency, and the other window parts have not been laid out. The whole inner decoder and the whole window have not been synthesized since their timing changes.
+- `bfec_handoff`, `bfec_framer`, `bfec_ldpc_dec` and `bfec_sc_window` have not been laid out whole. Every layout and equivalence result describes commit `cf9b300` or an earlier one, and the RTL of `bfec_regs`, `bfec_tx` and `bfec_rx_out` has changed since (counters, registered resets), so those layouts must be repeated. Of the sub-modules, the window's drain misses hold by 53 ps on inputs that feed registers almost directly, because the port minimum delay of 20 ps does not include the launching clock's latency, and the other window parts have not been laid out. The whole inner decoder and the whole window have not been synthesized since their timing changes.
 - Timed as parts alone by the synthesis estimate, the framer's two aligner selects keep 41 and 46 ps, and the window's commit decision, grouping stage and queue merge 65, 45 and 36 ps (-137, -167 and -76 ps with an ideal clock), below the 100 ps that a unit should keep.
 - The top-level noise-free case has not passed on the linked netlist of `cf9b300` after two attempts (`make gls-top-noise-free`). From a random start state the simulator reached 22.9 GB while compiling and was stopped. From unknown state in four states it ran four frames in order, but every output beat carried unknown data bits and one `tlast` beat an unknown `tuser`, which is not yet traced.
 - `make coverage` is not in CI. In its last run (about 39 minutes on 8 cores) every unit bench passed under Verilator and met 90% (2,795 of 2,799 lines and 1,026 of 1,033 branches over the units), but every top-level case failed at the first clock edge: the registered path resets start at random values under Verilator, so a unit ran one cycle on random state and its assertions fired. The testbench now starts the design's assertions after two reset cycles, which passes in the simulator but has not been run under Verilator, so the top-level figures and the test plan's cover bins are not measured. With the top level the step is expected to take CI to about an hour on 8 cores. Details in `doc/coverage.rst`.
