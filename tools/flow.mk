@@ -100,16 +100,15 @@ synth: $(TOP_NETLISTS)
 	  SYN_LIBS='$(ASAP7_SS_LIBS) $(ASAP7_MACRO_LIBS)' SYN_OUT='$(SYN_TOP_BUILD)/linked' \
 	  SYN_THREADS='$(SYN_THREADS)' TMPDIR=/tmp \
 	  /usr/bin/time -v gatesyn tools/time_top.tcl > $(SYN_TOP_BUILD)/linked/time.log 2>&1; \
-	  rc=$$?; grep -E '^ERROR|Maximum resident|Elapsed' $(SYN_TOP_BUILD)/linked/time.log; \
+	  rc=$$?; grep -E '^ERROR|^STEP|^boundary|Maximum resident|Elapsed' $(SYN_TOP_BUILD)/linked/time.log; \
 	  [ $$rc -eq 0 ] || exit $$rc; \
 	  [ -s $(SYN_TOP_BUILD)/linked/paths_out.txt ] || { echo 'link stopped before its last report'; exit 1; }
 	@for unit in $(TOP_UNITS); do \
 	  printf '%-16s ' $$unit; grep -h 'FLOW-040' $(SYN_BUILD)/$$unit/synth.log | cut -c 16-; \
 	done
 	@cat $(SYN_TOP_BUILD)/linked/slack.txt $(SYN_TOP_BUILD)/linked/area.txt
-	@echo 'worst paths between units:'
-	@sed -n 's/^Endpoint \(.*\), slack \([-0-9.]*\), from \(.*\)/\2 \3 -> \1/p' \
-	  $(SYN_TOP_BUILD)/linked/crossing.txt | sort -g | head -n 5
+	@echo 'worst paths between units and at the ports:'
+	@cat $(SYN_TOP_BUILD)/linked/crossing_pairs.txt
 
 # LAYOUT
 # The stock flow runs with laypnr in place of openroad and takes the netlist above as it
@@ -127,12 +126,13 @@ pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   -o $(call pnr_results,$(1))/1_2_yosys.v -o $(call pnr_results,$(1))/1_2_yosys.sdc
 
 # $(call pnr_run,UNIT): place, route, time both corners, then refuse a negative slack,
-# an unrouted net or a router DRC violation.
+# an unrouted net or a router DRC violation. A sub-module's own constraints from
+# syn/modules.mk are appended to the common ones.
 define pnr_run
 rm -rf $(PNR_BUILD)/$(1)
 mkdir -p $(call pnr_results,$(1))
 cp $(call block_netlist,$(1)) $(call pnr_results,$(1))/1_2_yosys.v
-cp $(SYN_SDC) $(call pnr_results,$(1))/1_2_yosys.sdc
+cat $(SYN_SDC) $(module_sdc_$(1)) > $(call pnr_results,$(1))/1_2_yosys.sdc
 $(call pnr_flow,$(1)) finish > $(PNR_BUILD)/$(1)/flow.log 2>&1
 $(call pnr_flow,$(1)) run RUN_SCRIPT=$(abspath syn/report_corners.tcl) \
   RUN_LOG_NAME_STEM=corners > $(PNR_BUILD)/$(1)/corners.log 2>&1
