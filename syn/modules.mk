@@ -10,6 +10,9 @@ $(foreach part,$(WINDOW_PARTS),$(eval module_filelists_$(part) := rtl/common.f r
 $(foreach part,$(WINDOW_PARTS),$(eval module_layout_$(part) := \
   PLACE_PINS_ARGS='-min_distance 1 -min_distance_in_tracks'))
 
+# Drain inputs arrive behind the window's clock tree, not at the ideal edge (the file says why).
+module_sdc_bfec_sc_win_drain := syn/bfec_sc_win_drain.sdc
+
 # UNITS BUILT FROM PARTS
 # The window is too large to synthesize whole with headroom on a 24 GB machine, so its parts
 # are synthesized alone and joined under its own top. The flip logic has no clock and is
