@@ -10,6 +10,12 @@ $(foreach part,$(WINDOW_PARTS),$(eval module_filelists_$(part) := rtl/common.f r
 $(foreach part,$(WINDOW_PARTS),$(eval module_layout_$(part) := \
   PLACE_PINS_ARGS='-min_distance 1 -min_distance_in_tracks'))
 
+# UNIT LAYOUT SETTINGS
+# The handoff has 24,404 pins, and a core at 45% utilization has 14,052 positions at every
+# second track. Its pins take every track on a core at 35%, which gives 31,000 or so.
+module_layout_bfec_handoff := PLACE_PINS_ARGS='-min_distance 1 -min_distance_in_tracks' \
+  CORE_UTILIZATION=35
+
 # Drain inputs arrive behind the window's clock tree, not at the ideal edge (the file says why).
 module_sdc_bfec_sc_win_drain := syn/bfec_sc_win_drain.sdc
 
