@@ -52,7 +52,7 @@ block_netlist = $(SYN_BUILD)/$(1)/$(1).v
 # SYNTHESIS
 # $(call gatesyn_run,TOP,FILELISTS,OUT,PARAMETERS,BLACKBOXES)
 gatesyn_run = rm -f $(3)/$(1).v && mkdir -p $(3) && \
-  SYN_TOP='$(1)' SYN_FILELISTS='$(2)' SYN_SDC='$(abspath $(SYN_SDC))' \
+  SYN_TOP='$(1)' SYN_FILELISTS='$(2)' SYN_SDC='$(abspath $(SYN_SDC) $(module_sdc_$(1)))' \
   SYN_LIBS='$(ASAP7_SS_LIBS) $(ASAP7_MACRO_LIBS)' SYN_DONT_USE='$(ASAP7_DONT_USE)' \
   SYN_PARAMS='$(4)' SYN_BLACKBOXES='$(5)' \
   SYN_OUT='$(3)' SYN_THREADS='$(SYN_THREADS)' TMPDIR=/tmp \
@@ -62,7 +62,7 @@ gatesyn_run = rm -f $(3)/$(1).v && mkdir -p $(3) && \
 # A netlist is built again only when its sources, the constraints or the script change, or
 # for a sub-module its settings.
 define block_synth_rule
-$(call block_netlist,$(1)): $(call block_sources,$(1)) $(SYN_SDC) tools/synth.tcl \
+$(call block_netlist,$(1)): $(call block_sources,$(1)) $(SYN_SDC) $(module_sdc_$(1)) tools/synth.tcl \
   $(if $(filter $(1),$(SUB_MODULES)),syn/modules.mk)
 	$$(call gatesyn_run,$(1),$(call block_filelists,$(1)),$(SYN_BUILD)/$(1),$(call block_params,$(1)),)
 
