@@ -1,4 +1,4 @@
-# Appended to bfec.sdc for the layout of the drain alone.
+# Read after bfec.sdc for the drain taken alone.
 # Inside the window every drain input is launched by a block memory macro or a register on
 # the same clock tree as the drain's own rows, so it cannot change before that tree's insertion
 # delay. The drain laid out alone shows 140 ps at BC and 218 ps at WC to its row registers. The
