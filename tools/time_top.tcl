@@ -80,58 +80,45 @@ foreach driver [lsort [array names driven_by]] {
 puts "boundary nets $boundary_count in [array size driven_by] groups"
 log_step boundary
 
+set crossing $out/crossing.txt
+close [open $crossing w]
+foreach driver [lsort [array names driven_by]] {
+  report_checks -through $driven_by($driver) -path_count 100 -format end >> $crossing
+}
+log_step crossing
+
 set all_boundary {}
 foreach driver [array names driven_by] {
   lappend all_boundary {*}$driven_by($driver)
 }
+report_checks -through $all_boundary -slack_max 0 -path_count 1000000 -format end \
+  > $out/crossing_negative.txt
+log_step negative
 
-# Wires estimated from the area of the whole design are far longer than those of a unit, so
-# the same paths are timed again with pin loads alone as the other bound.
-foreach {view wires} {area {} pins -no_wires} {
-  set crossing $out/crossing_$view.txt
-  close [open $crossing w]
-  close [open $out/crossing_paths_$view.txt w]
-  foreach driver [lsort [array names driven_by]] {
-    report_checks -through $driven_by($driver) -path_count 100 -format end {*}$wires >> $crossing
-    report_checks -through $driven_by($driver) -path_count 1 {*}$wires \
-      >> $out/crossing_paths_$view.txt
-  }
-  log_step crossing_$view
-  report_checks -through $all_boundary -slack_max 0 -path_count 1000000 -format end {*}$wires \
-    > $out/negative_$view.txt
-  log_step negative_$view
-}
-
-# Worst slack and negative endpoints for each pair of units, by both wire views
-foreach view {area pins} {
-  foreach file [list $out/crossing_$view.txt $out/negative_$view.txt] {
-    set channel [open $file r]
-    foreach line [split [read $channel] \n] {
-      if {![regexp {^Endpoint (\S+), slack ([-0-9.]+), from (\S+)} $line -> end slack start]} {
-        continue
-      }
-      set pair "[unit_of $start] [unit_of $end]"
-      set pairs($pair) 1
-      if {![info exists worst($view,$pair)] || $slack < $worst($view,$pair)} {
-        set worst($view,$pair) $slack
-      }
-      if {[string match negative_* [file tail $file]]} {
-        incr negative($view,$pair)
-      }
+# Worst slack of each pair of units, and the negative endpoints whose worst path crosses there
+array set worst {}
+array set negative {}
+foreach file [list $crossing $out/crossing_negative.txt] {
+  set channel [open $file r]
+  foreach line [split [read $channel] \n] {
+    if {![regexp {^Endpoint (\S+), slack ([-0-9.]+), from (\S+)} $line -> end slack start]} {
+      continue
     }
-    close $channel
+    set pair "[unit_of $start] [unit_of $end]"
+    if {![info exists worst($pair)] || $slack < $worst($pair)} {
+      set worst($pair) $slack
+    }
+    if {$file ne $crossing} {
+      incr negative($pair)
+    }
   }
+  close $channel
 }
 set channel [open $out/crossing_pairs.txt w]
-puts $channel [format "%-14s %-14s %14s %14s %14s %14s" from to worst_area_ps negative_area \
-  worst_pins_ps negative_pins]
-foreach pair [lsort [array names pairs]] {
-  set row {}
-  foreach view {area pins} {
-    lappend row [expr {[info exists worst($view,$pair)] ? [format %.1f $worst($view,$pair)] : "-"}]
-    lappend row [expr {[info exists negative($view,$pair)] ? $negative($view,$pair) : 0}]
-  }
-  puts $channel [format "%-14s %-14s %14s %14s %14s %14s" {*}$pair {*}$row]
+puts $channel [format "%-14s %-14s %12s %10s" from to worst_ps negative]
+foreach pair [lsort [array names worst]] {
+  set count [expr {[info exists negative($pair)] ? $negative($pair) : 0}]
+  puts $channel [format "%-14s %-14s %12.1f %10d" {*}$pair $worst($pair) $count]
 }
 close $channel
 
