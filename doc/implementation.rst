@@ -31,16 +31,18 @@ The port budget assumes that the neighbouring unit launches or captures on the s
 Synthesis
 ---------
 
-``make synth-<unit>`` synthesizes one unit from ``rtl/common.f`` and its own file list at the slow corner (SS, 0.63 V, 100 C). ``bfec_sc_window`` also needs ``rtl/bch/bch.f``, because it instantiates the component decoders. The macros are black boxes described by their Liberty files. Every register keeps the polarity of the RTL. Results, reports and the stages for the equivalence check go to ``build/syn/<unit>``.
+``make synth-<unit>`` synthesizes one unit from ``rtl/common.f`` and its own file list at the slow corner (SS, 0.63 V, 100 C). The macros are black boxes described by their Liberty files. Every register keeps the polarity of the RTL. Results, reports and the stages for the equivalence check go to ``build/syn/<unit>``. ``bfec_sc_window`` is built from its parts (see Full design).
 
 Two slacks are given for each unit:
 
 - The estimate includes the placement, clock tree and port buffers that layout will add. Synthesis closes against this figure.
 - The ideal-clock slack times the netlist as written, with wires by fan-out and no buffering of large nets.
 
-On the four units that were routed (see Layout), the routed slack at the slow corner was better than the estimate. The ideal-clock slack was pessimistic for ``bfec_regs``, ``bfec_bch_dec`` and ``bfec_outer_dec`` but optimistic for ``bfec_rx_out`` (125 ps before layout, 67 ps after), so it bounds nothing either way. It still ranks the paths that need attention.
+On the units that were routed (see Layout), the routed slack at the slow corner was better than the estimate. The ideal-clock slack was pessimistic for ``bfec_regs``, ``bfec_bch_dec`` and ``bfec_outer_dec`` but optimistic for ``bfec_rx_out`` at ``cf9b300`` (125 ps before layout, 67 ps after), so it bounds nothing either way. It still ranks the paths that need attention.
 
-.. list-table:: Synthesis at the slow corner (``make synth-<unit>``)
+The table describes the RTL of commit ``202d781`` and was built by ``make synth``, which runs ``make synth-<unit>`` for every unit. The five largest units ran one after another with ``SYN_THREADS=8``, and the smaller ones beside them with 2 threads, while other members' simulations kept the machine at a load of 13 to 51. The netlists of ``bfec_bch_dec`` and ``bfec_outer_dec`` were kept from the earlier build (``cf9b300``), because none of their sources has changed since then except a comment in ``syn/bfec.sdc`` and two constants of ``bfec_pkg`` that only the handoff reads. Their times are those of that build.
+
+.. list-table:: Synthesis at the slow corner (``make synth-<unit>``, commit ``202d781``)
    :header-rows: 1
 
    * - Unit
@@ -53,14 +55,14 @@ On the four units that were routed (see Layout), the routed slack at the slow co
      - Wall time
      - Peak memory (GiB)
    * - ``bfec_regs``
-     - 3,893
-     - 829
-     - 534
+     - 4,446
+     - 932
+     - 606
      - 0
-     - 161
-     - 151
-     - 1 s
-     - 0.09
+     - 4
+     - 97
+     - 3 s
+     - 0.08
    * - ``bfec_bch_dec``
      - 17,261
      - 576
@@ -68,8 +70,8 @@ On the four units that were routed (see Layout), the routed slack at the slow co
      - 0
      - 7
      - -49
-     - 16 s
-     - 0.17
+     - 13 s
+     - 0.15
    * - ``bfec_outer_dec``
      - 68,799
      - 6,477
@@ -77,71 +79,71 @@ On the four units that were routed (see Layout), the routed slack at the slow co
      - 0
      - 12
      - -139
-     - 28 s
-     - 0.48
+     - 31 s
+     - 0.37
    * - ``bfec_rx_out``
-     - 160,833
+     - 160,890
      - 31,371
      - 44,675
      - 8
-     - 9
-     - 125
-     - 41 s
-     - 1.08
+     - 2
+     - 68
+     - 1 min 39 s
+     - 0.85
    * - ``bfec_tx``
-     - 314,489
+     - 315,217
      - 54,843
-     - 44,662
+     - 44,699
      - 0
-     - 71
-     - 238
-     - 1 min 42 s
-     - 1.65
+     - 57
+     - 172
+     - 1 min 45 s
+     - 1.77
    * - ``bfec_handoff``
-     - 376,624
-     - 64,096
+     - 376,436
+     - 64,107
      - 50,428
      - 0
-     - 103
-     - 344
-     - 2 min 38 s
-     - 1.90
+     - 205
+     - 366
+     - 2 min 2 s
+     - 2.07
    * - ``bfec_framer``
-     - 597,899
-     - 79,028
-     - 82,797
+     - 584,264
+     - 84,851
+     - 82,846
      - 0
-     - 66
-     - 73
-     - 5 min 11 s
-     - 4.40
+     - 30
+     - 62
+     - 3 min 47 s
+     - 4.52
    * - ``bfec_ldpc_dec``
-     - 1,516,353
-     - 220,084
-     - 196,058
+     - 1,775,709
+     - 308,268
+     - 235,048
      - 0
-     - 8
-     - -278
-     - 8 min 42 s
-     - 7.70
-   * - ``bfec_sc_window``
-     - 2,797,761
-     - 175,890
-     - 685,379
+     - 241
+     - 392
+     - 12 min 25 s
+     - 10.36
+   * - ``bfec_sc_window`` (joined from its parts)
+     - 2,190,336
+     - 183,810
+     - 629,826
      - 224
-     - 1
-     - -645
-     - 22 min 38 s
-     - 14.53
+     - -179 (between parts)
+     - see Full design
+     - see Sub-module tops
+     - 3.84 (largest part)
 
-Cells include the macros. Area is the Liberty cell area and includes the macros: 22,015 um2 for the eight ``fakeram7_256x256`` of ``bfec_rx_out`` and 339,900 um2 for the 224 ``fakeram7_64x256`` of ``bfec_sc_window``. ``bfec_sc_window`` holds ten ``bfec_bch_dec``, so its figures include them.
+Cells include the macros. Area is the Liberty cell area and includes the macros: 22,015 um2 for the eight ``fakeram7_256x256`` of ``bfec_rx_out`` and 339,900 um2 for the 224 ``fakeram7_64x256`` of ``bfec_sc_window``. The window's figures are the sums over its top and parts, with ten ``bfec_bch_dec``. Its estimate is that of the window top, which is synthesized with the parts as black boxes and times the paths between them (4 min 10 s, 1.43 GiB).
 
-Synthesis checks its own steps. It proved every step for ``bfec_regs``, ``bfec_bch_dec`` and ``bfec_ldpc_dec``. For ``bfec_outer_dec``, ``bfec_rx_out``, ``bfec_tx``, ``bfec_handoff`` and ``bfec_framer`` it checked a few steps by simulation only (at most 129 in any unit). For ``bfec_sc_window`` it left 148,103 of 317,155 word-level steps open. None of this replaces the equivalence check below, which was run on the routed units only.
+Synthesis checks its own steps. It proved every step for ``bfec_regs``, ``bfec_bch_dec``, ``bfec_ldpc_dec`` and the top's own logic. For ``bfec_outer_dec``, ``bfec_rx_out``, ``bfec_tx``, ``bfec_handoff`` and ``bfec_framer`` it checked a few steps by simulation only (at most 129 in any unit). Of the window top it left 140,757 of 147,233 word-level steps open, and of the records part 167 of 1,205. None of this replaces the equivalence check below, which was run on the routed units only.
 
 Worst paths
 ~~~~~~~~~~~
 
-Each unit meets the clock by the estimate, several of them by a few picoseconds. These paths set the figures above and are the first to check when a unit is laid out.
+Every unit meets the clock by the estimate, ``bfec_rx_out``, ``bfec_regs`` and ``bfec_bch_dec`` by less than 10 ps. These paths set the figures above and are the first to check when a unit is laid out.
 
 .. list-table::
    :header-rows: 1
@@ -152,101 +154,215 @@ Each unit meets the clock by the estimate, several of them by a few picoseconds.
      - RTL
      - Slack (ps)
    * - ``bfec_sc_window``
-     - ``u_sched.tau_r``
-     - ``u_drain.o_drain.syn``
-     - ``bfec_sc_win_sched.sv`` line 54 to ``bfec_sc_win_drain.sv`` line 129 (``o_drain.syn``)
-     - 1 (estimate)
-   * - ``bfec_sc_window``
-     - ``u_commit.u_own_m_r``
-     - ``u_dq.data_r``
-     - ``bfec_sc_win_commit.sv`` line 343 to ``bfec_sc_win_dq.sv`` line 86, 50 levels
-     - -645 (ideal clock), 200 or more endpoints negative
-   * - ``bfec_handoff``
-     - ``i_valid``
-     - ``u_burst.rd_ptr_r``
-     - the input's tree of about 2,100 loads in ``bfec_handoff.sv`` to ``bfec_handoff_burst.sv``, the queue's read pointer
-     - 103 (estimate)
-   * - ``bfec_ldpc_dec``
-     - ``u_cnu.q_r``
-     - ``u_cnu.root_r``
-     - ``bfec_ldpc_cnu.sv`` line 70 to line 108, the check-node minimum tree, 36 levels
-     - 8 (estimate), -278 (ideal clock)
+     - ``u_rec/o_rmw_lanes``
+     - ``u_mem/i_col_read``
+     - from the records part to the block memory part, through the window top
+     - -179 (estimate of the window top)
+   * - ``bfec_rx_out``
+     - ``u_chk.job_list_r``
+     - ``u_chk.o_set_fail``
+     - ``bfec_rx_out_chk.sv`` line 112 to line 200
+     - 2 (estimate)
+   * - ``bfec_regs``
+     - ``i_psel``
+     - ``o_rx_en_nxt``
+     - ``bfec_regs.sv`` line 220, input to output
+     - 4 (estimate)
    * - ``bfec_bch_dec``
      - ``split_9_r``
      - ``log_10_r``
      - ``bfec_bch_dec.sv`` line 181 to line 212
      - 7 (estimate), -49 (ideal clock)
-   * - ``bfec_rx_out``
-     - ``u_chk.job_list_r``
-     - ``u_chk.o_set_fail``
-     - ``bfec_rx_out_chk.sv`` line 112 to line 200
-     - 9 (estimate)
    * - ``bfec_outer_dec``
      - ``u_affine.elim_r[7]``
      - ``u_affine.o_roots``
      - ``bfec_outer_affine.sv`` line 166 to line 222, 41 levels
      - 12 (estimate), -139 (ideal clock)
    * - ``bfec_framer``
-     - ``prev_sign_r``
-     - ``u_corr.seg_count_r``
-     - ``bfec_framer.sv`` line 63 to ``bfec_framer_corr.sv`` line 44
-     - 66 (estimate)
+     - ``u_lock.offset_r``
+     - ``u_shift.mid_r``
+     - ``bfec_framer_lock.sv`` line 177 to ``bfec_framer_shift.sv`` line 36, the aligner select
+     - 30 (estimate)
    * - ``bfec_tx``
-     - ``i_tx_en``
-     - ``o_tx_tready``
-     - ``bfec_tx.sv`` line 48 to ``bfec_tx_feed.sv`` line 63, input to output
-     - 71 (estimate)
-   * - ``bfec_regs``
-     - ``i_rst_n``
-     - ``o_pslverr``
-     - ``bfec_regs.sv`` lines 173 and 175, input to output
-     - 161 (estimate)
+     - ``u_frame.u_gear.off_r``
+     - ``u_frame.u_gear.coarse_r``
+     - ``bfec_tx_gear.sv`` line 82 to the coarse shift register
+     - 57 (estimate)
+   * - ``bfec_handoff``
+     - ``rls_valid_r``
+     - ``u_tile.o_tile``
+     - ``bfec_handoff.sv`` line 173 to ``bfec_handoff_tile.sv``, the tile output register
+     - 205 (estimate)
+   * - ``bfec_ldpc_dec``
+     - ``valid_r[12]``
+     - ``u_cnu.q_r``
+     - ``bfec_ldpc_dec.sv`` line 34 to ``bfec_ldpc_cnu.sv`` line 91, the valid pipeline to a check-node input register
+     - 241 (estimate)
 
-The two window paths and the check-node tree are the largest risk, because the ideal-clock slack is far below zero on many endpoints and these units have not been laid out. The ``i_tx_en`` path crosses the unit from input to output. At the top level ``i_tx_en`` comes from a register of ``bfec_regs``, so the path has more time there than under the unit budget.
+The check-node tree, which missed by 278 ps with an ideal clock at ``cf9b300``, now keeps 392 ps, so the inner decoder is no longer the risk it was. The largest risk left is the window, whose parts are built alone for port budgets that paths between them cannot meet (see Sub-module tops).
 
 Full design
 ~~~~~~~~~~~
 
-``make synth`` builds the full design bottom-up. Every unit of ``bfec_top`` is synthesized alone, as by ``make synth-<unit>``. ``bfec_top`` is then synthesized with the units as black boxes, which leaves only its own glue logic (the receive reset gate and the length-error OR, 10 cells). The top netlist is linked over the unit netlists as they are, with nothing synthesized again, and timed as a whole at the slow corner with ``syn/bfec.sdc``. Results go to ``build/syn/bfec_top``, and ``build/syn/bfec_top/netlists.f`` lists the netlists that make up the design. A unit netlist is built again only when its sources, the constraints or the synthesis script change.
+``make synth`` builds the full design bottom-up. Every unit of ``bfec_top`` is synthesized alone, as by ``make synth-<unit>``. ``bfec_top`` is then synthesized with the units as black boxes, which leaves its own logic: the LLR input register, the registered receive resets and the port gates of the output stage (17,343 cells, 5,768 flops). The top netlist is linked over the unit netlists as they are, with nothing synthesized again, and timed as a whole at the slow corner with ``syn/bfec.sdc``. Results go to ``build/syn/bfec_top/linked``, and ``build/syn/bfec_top/netlists.f`` lists the netlists that make up the design. A unit netlist is built again only when its sources, the constraints or the synthesis script change.
 
-We do not synthesize ``bfec_sc_window`` whole for this, because it needed 14.5 GiB alone and the machine has 24 GB shared with other jobs. Its parts (``syn/modules.mk``) are synthesized alone instead: the scheduler, syndrome store, records, commit stage, tracker, delta queues, block memory, drain and one ``bfec_bch_dec``, which the ten decoder instances share. The window top is synthesized with these as black boxes and its flip logic built in, and the part netlists are appended to its own. Note that a part taken alone gets the unit port budget on every port, so a part with a path from input to output (the records, commit stage, tracker and delta queues) is built for a budget it cannot meet. The linked timing shows what such a path really has.
+We do not synthesize ``bfec_sc_window`` whole, because it needed 14.5 GiB alone at ``cf9b300``. Its parts (``syn/modules.mk``) are synthesized alone instead: the scheduler, syndrome store, records, commit stage, tracker, delta queues, block memory, drain and one ``bfec_bch_dec``, which the ten decoder instances share. The window top is synthesized with these as black boxes and its flip logic built in, and the part netlists are appended to its own. Note that a part taken alone gets the unit port budget on every port, so a part with a path from input to output (the records, commit stage, tracker and delta queues) is built for a budget it cannot meet.
 
-The first full run was taken from commit ``cf9b300`` for every unit, before the receive reset was registered and before the changes to the window's commit stages, the inner decoder's check-node tree, the handoff's burst rule and the framer's hunt. Its unit figures are those of the tables above. This time the inner decoder was synthesized with 6 threads in 4 min 12 s and peaked at 8.7 GiB, the largest unit step.
+The run below describes commit ``202d781`` and was timed by ``tools/time_top.tcl`` as committed in ``4638fcc``. Every unit netlist was current when the link ran. The link ran with ``SYN_THREADS=4``.
 
-.. list-table:: Full design linked from the unit netlists (``make synth``)
+.. list-table:: Full design linked from the unit netlists (``make synth``, commit ``202d781``)
    :header-rows: 1
 
    * - Item
      - Value
    * - cells (macros included)
-     - 5,203,399
+     - 5,493,414
    * - flops
-     - 624,044
+     - 740,427
    * - area (um2, macros included)
-     - 1,050,971
+     - 1,098,760
    * - macros
      - 232 (224 ``fakeram7_64x256``, 8 ``fakeram7_256x256``)
    * - worst setup slack, ideal clock
-     - -2,183.8 ps
+     - -3,253.3 ps
    * - total negative slack
-     - -84,802,690 ps
+     - -80,863,916 ps
    * - link and timing
-     - 4 min 26 s, 22.8 GB peak
+     - 8 min 42 s, 6.42 GiB peak
 
-The window joined from its parts has 2,205,080 cells, against 2,797,761 when it was synthesized whole.
+The link and its reports no longer need most of the machine. At ``cf9b300`` the same step reached 21.7 GiB (22,802,844 kB) and was stopped in the reports of paths between units. Those reports called ``report_checks`` for every ordered pair of units, from every cell of one unit to every cell of the other. The link itself takes 5.8 GiB, so the filters over millions of cells held about 16 GiB. The reports now go through the nets of ``bfec_top`` itself, grouped by the unit that drives them, because the link flattens the units and every path from one unit into another passes one of these 26,679 nets. The run logs time and memory after each step:
 
-The link alone peaked at 22.8 GB, which leaves no headroom on this machine. It was stopped by hand in the reports of paths between units, after the totals, the 40 worst paths and the 1,000 worst endpoints were written, because other members' jobs had 1 GB left. ``make synth`` now fails when the link stops before its last report.
+.. list-table:: Steps of the link (``make synth``, ``STEP`` lines of ``build/syn/bfec_top/linked/time.log``)
+   :header-rows: 1
 
-The linked timing has no placement, no clock tree and no buffering of large nets, so it is the ideal-clock figure of the tables above and is pessimistic inside the units in the same way. Paths that stay inside one unit are judged by that unit's own estimate and layout. The paths that matter here are those that cross a unit boundary or a top port.
+   * - Step
+     - Wall time
+     - Resident after the step (GiB)
+   * - read libraries
+     - 0.2 s
+     - 0.02
+   * - read and link the nine netlists
+     - 1 min 16 s
+     - 5.77
+   * - worst and total slack
+     - 23 s
+     - 5.95
+   * - 40 worst paths, 1,000 worst endpoints
+     - 48 s
+     - 5.95
+   * - slew, capacitance and fan-out violators
+     - 17 s
+     - 5.95
+   * - boundary nets
+     - 17 s
+     - 5.95
+   * - paths between units, 100 endpoints for each driving unit
+     - 4 min 6 s
+     - 6.42
+   * - every negative endpoint through a boundary net
+     - 29 s
+     - 6.42
+   * - paths at the top ports
+     - 1 min 6 s
+     - 6.42
 
-Every one of the 1,000 worst endpoints starts at ``i_rst_n``. In ``bfec_top`` the receive reset ``rx_rst_n`` is ``i_rst_n`` gated with ``rx_cfg.rx_en``, and this one AND gate drives the synchronous reset of every receive unit. After the 833 ps input budget, the gate with 453 loads takes 1,398 ps, and the path then runs through the reset logic of the window's scheduler (``u_sc_window/u_sched/stale_map_r``) and of the output stage. Layout would buffer the net, but a buffer tree that spans five units does not fit behind a 40% input budget. The fix belongs in the RTL: register ``rx_rst_n`` in ``bfec_top`` (one flop for each receive unit) before it reaches the units, which costs one cycle of reset and enable latency. The 1,000 worst endpoints reach only down to -1,937 ps, so the run says nothing of other negative paths behind them, and it has to be repeated once the reset is registered. The receive reset has since been registered in ``bfec_top``, one flop for each receive unit (``doc/interface.rst``, section "Reset timing"), and the full run has not been repeated on that design.
+The thread count was not varied, so its share of the memory is not known. The unit syntheses that ``make synth`` ran before the link are in the synthesis table above. The largest of them, the inner decoder, peaked at 10.4 GiB.
 
-Before the run was stopped, the report of paths between units covered the framer to the inner decoder only. Its worst path, from ``u_framer/o_valid`` to ``u_ldpc_dec/llr_r``, has 1,541 ps of slack. The other unit pairs and the paths to the top outputs were not reported.
+The linked timing has no placement, no clock tree and no buffering of large nets, and its wires are estimated from the area of the whole design, which is far larger than that of any unit. It is pessimistic in the same way as the ideal-clock figures of the units, and more so. For example the path from ``i_penable`` to ``u_regs/u_ber.frames_r`` keeps 129 ps in ``bfec_regs`` alone and -57 ps here, with the same input budget and the same cells.
+
+Paths between units and at the ports
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every endpoint is counted once, by its worst path through a net of ``bfec_top``. Pairs that do not appear in the table had no endpoint among the 100 worst of their driving unit and no negative one. The row from the window to itself is a window output that the window also reads, whose net takes the top's name after the link.
+
+.. list-table:: Worst paths between units (``make synth``, ``build/syn/bfec_top/linked/crossing_pairs.txt``)
+   :header-rows: 1
+
+   * - From
+     - To
+     - Worst slack (ps)
+     - Negative endpoints
+     - Worst path
+   * - top
+     - ``u_sc_window``
+     - -3,253.3
+     - 8,928
+     - ``rx_rst_n_r[3]`` to ``u_sched/o_issue[23]``
+   * - ``u_handoff``
+     - ``u_sc_window``
+     - -336.5
+     - 1,708
+     - ``o_blk_start`` to ``u_sched/o_issue[23]``; the negative endpoints are the enables of ``u_syn/data_r`` from ``o_blk_done``, worst -123
+   * - top
+     - top
+     - -187.6
+     - 5,729
+     - ``i_llr_valid`` to the enables of the LLR input register ``llr_r``
+   * - top
+     - ``u_rx_out``
+     - -129.0
+     - 3
+     - ``i_rx_tready`` through the output-stage gate to ``u_axi.corr_count_r[5]``
+   * - top
+     - ``u_regs``
+     - -57.4
+     - 16
+     - ``i_penable`` to ``u_ber.frames_r``
+   * - top
+     - ``u_tx``
+     - 256.3
+     - 0
+     -
+   * - ``u_framer``
+     - ``u_handoff``
+     - 404.0
+     - 0
+     -
+   * - ``u_rx_out``
+     - top
+     - 463.5
+     - 0
+     - ``u_axi.tkeep_r`` to ``o_rx_tkeep``
+   * - ``u_sc_window``
+     - ``u_sc_window``
+     - 491.6
+     - 0
+     -
+   * - ``u_sc_window``
+     - ``u_rx_out``
+     - 607.1
+     - 0
+     -
+   * - ``u_regs``
+     - ``u_tx``
+     - 972.7
+     - 0
+     -
+   * - ``u_outer_dec``
+     - ``u_rx_out``
+     - 1,202.0
+     - 0
+     -
+   * - ``u_ldpc_dec``
+     - ``u_handoff``
+     - 1,330.4
+     - 0
+     -
+
+The paths to the top outputs keep at least 284 ps (``i_rst_n`` to ``o_line_valid``).
+
+Every negative path between units starts at a flop that already sits at the boundary: the receive reset copy ``rx_rst_n_r[3]`` in ``bfec_top`` or an output register of the handoff (``o_blk_start``, ``o_blk_done``). A further register at the boundary would therefore not shorten them. Each loses its time in one unbuffered net. ``rx_rst_n_r[3]`` drives 389 loads in the window through one ``INVx1`` (2,372 ps) with a slew of 5.2 ns, and the next two gates of the scheduler's reset logic take another 1,885 ps behind that slew. The same path in the scheduler built alone starts 833 ps late by its input budget and keeps 30 ps by the estimate, which buffers the net. ``o_blk_done`` fans out to the write enables of the syndrome store. We therefore changed no RTL for them. They are closed only by layout, and no layout of the window or of the top has been run to show it.
+
+The three port paths end at registers or gates that see the port within a few cells. The top's own synthesis keeps 100 ps on ``i_llr_valid`` by the estimate, with the net buffered. ``i_rx_tready`` passes the output stage's gate with ``out_rst_n_r`` in ``bfec_top`` before it reaches ``u_rx_out``, so it has one gate more than in ``bfec_rx_out`` alone. That gate is the closest of these to a real miss, and it is left for the layout of the top.
+
+Inside the units the linked timing lists nothing below the reset paths, because the 1,000 worst endpoints all start at ``rx_rst_n_r[3]``. The window top, synthesized with its parts as black boxes, misses by 179 ps by the estimate between the records part and the block memory part (``u_rec/o_rmw_lanes`` to ``u_mem/i_col_read``) through its own logic. That path lies inside the window, and it has been passed to the window's owner.
 
 Sub-module tops
 ---------------
 
 ``syn/modules.mk`` names the sub-modules that synthesis and the router take as tops, with their file lists, parameter overrides (``NAME=VALUE``) and layout settings. ``make synth-<module>``, ``make pnr-<module>`` and ``make eq-<module>`` work on them as on a unit. The window parts have thousands of pins on a small core, so their pins take every routing track.
+
+The window parts below were built by ``make synth`` for commit ``202d781``. The scheduler, commit stage, tracker and delta queues changed since ``cf9b300`` and were synthesized again, the first with 2 threads and the others beside the large units. The syndrome store, records, block memory and drain are unchanged since then and kept their netlists, with the figures of the build that made them.
 
 .. list-table:: Sub-modules synthesized alone at the slow corner (``make synth-<module>``)
    :header-rows: 1
@@ -260,12 +376,12 @@ Sub-module tops
      - Wall time
      - Peak memory (GiB)
    * - ``bfec_sc_win_sched``
-     - 5,973
-     - 641
-     - 804
+     - 6,197
+     - 744
+     - 839
      - 0
-     - 27
-     - 3 s
+     - 30
+     - 10 s
      - 0.15
    * - ``bfec_sc_win_syn``
      - 694,140
@@ -281,32 +397,32 @@ Sub-module tops
      - 17,854
      - 0
      - -520 (``i_tau`` to ``o_feed``)
-     - 7 min 22 s
-     - 1.22
+     - 50 s
+     - 1.27
    * - ``bfec_sc_win_commit``
-     - 339,525
-     - 13,877
-     - 41,954
+     - 344,957
+     - 15,068
+     - 42,962
      - 0
-     - -382 (``i_slot_tab`` to ``o_commit``)
-     - 10 min 16 s
-     - 1.22
+     - -548 (``i_dq_count`` to ``o_commit``)
+     - 4 min 37 s
+     - 1.30
    * - ``bfec_sc_win_track``
      - 150,126
      - 2,048
      - 15,652
      - 0
      - -343 (``i_query_ofs`` to ``o_query_bit``)
-     - 3 min 35 s
-     - 1.00
+     - 4 min 10 s
+     - 1.04
    * - ``bfec_sc_win_dq``
-     - 128,484
-     - 5,248
-     - 14,882
+     - 108,084
+     - 11,808
+     - 14,732
      - 0
-     - -224 (``i_query_code`` to ``o_query_hit``)
-     - 7 min 39 s
-     - 0.66
+     - -334 (``i_query_code`` to ``o_query_hit``)
+     - 2 min 32 s
+     - 0.75
    * - ``bfec_sc_win_mem``
      - 451,365
      - 15
