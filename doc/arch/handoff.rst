@@ -54,11 +54,11 @@ Ports
      - end of stream, never together with ``i_valid``
    * - ``o_blk_start``, ``o_blk_info``
      - out
-     - ``blk_info_t``
+     - ``BLK_START_COPIES``, ``blk_info_t``
      - a block begins, with its ``sos`` and stream-start flag
    * - ``o_blk_done``
      - out
-     - 1
+     - ``BLK_DONE_COPIES``
      - the block's last tile write and last row syndromes are presented
    * - ``o_eos``
      - out
@@ -133,6 +133,8 @@ Let ``N`` be the cycle in which a release is seen on the inputs, ``E`` the cycle
    * - ``o_ev_inner_corr``
      - every word
      - ``A+3``
+
+Each bit of ``o_blk_start`` and ``o_blk_done`` is a separate flop with the same value, one for each load group of the window (see the window's reset and block strobes). The copies carry ``keep`` so that synthesis does not merge them.
 
 The window can rely on the following order.
 

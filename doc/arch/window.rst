@@ -36,6 +36,27 @@ Files
    * - ``bfec_sc_win_drain.sv``
      - drain of final blocks with their row-code syndromes
 
+Reset and block strobes
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The window takes its reset and the handoff's block strobes as several copies of one signal, each from its own flop in the sending unit, so that no single net crosses into the window with hundreds of loads. All copies of a signal carry the same value in every cycle, and an assertion checks this.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Bit and load group
+   * - ``i_rst_n``
+     - ``WIN_RST_COPIES`` (19)
+     - ``WIN_RST_TOP`` the window's own logic, then one bit for each part (``WIN_RST_SCHED`` to ``WIN_RST_DRAIN``), then one for each decoder from ``WIN_RST_DEC``
+   * - ``i_blk_start``
+     - ``BLK_START_COPIES`` (2)
+     - ``BLK_START_SLOT`` the index and slot assignment, ``BLK_START_PASS`` the launch of an absent pass
+   * - ``i_blk_done``
+     - ``BLK_DONE_COPIES`` (2)
+     - ``BLK_DONE_PASS`` the launch of a present block's pass, ``BLK_DONE_CSYN`` the slot of the column syndromes
+
 Storage
 ~~~~~~~
 

@@ -11,9 +11,9 @@ module bfec_handoff_reset_tb;
   word_tag_t i_tag;
   logic i_eos;
   ldpc_cw_t [CW_PER_CYCLE-1:0] i_cw;
-  logic o_blk_start;
+  logic [BLK_START_COPIES-1:0] o_blk_start;
   blk_info_t o_blk_info;
-  logic o_blk_done;
+  logic [BLK_DONE_COPIES-1:0] o_blk_done;
   logic o_eos;
   logic o_tile_valid;
   tile_wr_t o_tile;
@@ -50,7 +50,7 @@ module bfec_handoff_reset_tb;
   );
 
   bfec_gls_reset_check #(
-      .WIDTH(5 + ROWS_PER_CYCLE + $bits(o_ev_inner_corr)),
+      .WIDTH(3 + BLK_START_COPIES + BLK_DONE_COPIES + ROWS_PER_CYCLE + $bits(o_ev_inner_corr)),
       .NAMES("blk_start blk_done eos tile_valid csyn_valid rsyn_valid ev_inner_corr")
   ) u_check (
       .o_clk(clk),

@@ -34,10 +34,10 @@ module bfec_sc_window_reset_tb;
 
   bfec_sc_window u_dut (
       .i_clk(clk),
-      .i_rst_n(rst_n),
-      .i_blk_start(i_blk_start),
+      .i_rst_n({WIN_RST_COPIES{rst_n}}),
+      .i_blk_start({BLK_START_COPIES{i_blk_start}}),
       .i_blk_info(i_blk_info),
-      .i_blk_done(i_blk_done),
+      .i_blk_done({BLK_DONE_COPIES{i_blk_done}}),
       .i_eos(i_eos),
       .i_tile_valid(i_tile_valid),
       .i_tile(i_tile),

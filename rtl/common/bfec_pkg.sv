@@ -80,6 +80,29 @@ package bfec_pkg;
   localparam int unsigned BCH_LOC_LAT = 12;  // syndrome in to positions out
   localparam int unsigned RAM_ADDR_PLANE = 32;  // reliability plane offset in a bank
 
+  // WINDOW RESET AND BLOCK STROBE COPIES
+  // The window takes one registered copy of its reset for its own logic, each part and each
+  // component decoder, and one copy of each block strobe per load group. All copies of a
+  // signal carry the same value in every cycle.
+  localparam int unsigned WIN_RST_TOP = 0;
+  localparam int unsigned WIN_RST_SCHED = 1;
+  localparam int unsigned WIN_RST_SYN = 2;
+  localparam int unsigned WIN_RST_REC = 3;
+  localparam int unsigned WIN_RST_COMMIT = 4;
+  localparam int unsigned WIN_RST_TRACK = 5;
+  localparam int unsigned WIN_RST_DQ = 6;
+  localparam int unsigned WIN_RST_MEM = 7;
+  localparam int unsigned WIN_RST_DRAIN = 8;
+  localparam int unsigned WIN_RST_DEC = 9;  // first of DECODERS copies
+  localparam int unsigned WIN_RST_COPIES = WIN_RST_DEC + DECODERS;
+
+  localparam int unsigned BLK_START_SLOT = 0;  // slot assignment
+  localparam int unsigned BLK_START_PASS = 1;  // pass launch
+  localparam int unsigned BLK_START_COPIES = 2;
+  localparam int unsigned BLK_DONE_PASS = 0;  // pass launch and the frame event
+  localparam int unsigned BLK_DONE_CSYN = 1;  // column syndrome slot
+  localparam int unsigned BLK_DONE_COPIES = 2;
+
   // CONFIGURATION DEFAULTS
   localparam int unsigned FR_THRESH_W = 7;
   localparam int unsigned FR_THRESH_DEF = 24;

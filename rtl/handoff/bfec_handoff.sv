@@ -17,9 +17,9 @@ module bfec_handoff
     input llr_t [LANES-1:0] i_llr,
 
     // staircase window
-    output logic                                           o_blk_start,
+    output logic      [              BLK_START_COPIES-1:0] o_blk_start,
     output blk_info_t                                      o_blk_info,
-    output logic                                           o_blk_done,
+    output logic      [               BLK_DONE_COPIES-1:0] o_blk_done,
     output logic                                           o_eos,
     output logic                                           o_tile_valid,
     output tile_wr_t                                       o_tile,
@@ -191,24 +191,31 @@ module bfec_handoff
   end
 
   // BLOCK MARKERS
+  // Every copy of a strobe is its own flop and drives one load group in the window, so the
+  // copies must not be merged.
   logic release_last_r;
+  (* keep *) logic [BLK_START_COPIES-1:0] blk_start_r;
+  (* keep *) logic [BLK_DONE_COPIES-1:0] blk_done_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_blk_start    <= 1'b0;
+      blk_start_r    <= '0;
       o_blk_info     <= '0;
       release_last_r <= 1'b0;
-      o_blk_done     <= 1'b0;
+      blk_done_r     <= '0;
     end else begin
-      o_blk_start    <= rls_valid_r && rls_tag_r.sof;
+      blk_start_r    <= {BLK_START_COPIES{rls_valid_r && rls_tag_r.sof}};
       release_last_r <= rls_valid_r && rls_last;
-      o_blk_done     <= release_last_r;
+      blk_done_r     <= {BLK_DONE_COPIES{release_last_r}};
       if (rls_valid_r && rls_tag_r.sof) begin
         o_blk_info.sos <= rls_tag_r.sos;
         o_blk_info.start_flag <= start_flag_set(rls_hard_r[0][HDR_START_LSB+:START_W]);
       end
     end
   end
+
+  assign o_blk_start = blk_start_r;
+  assign o_blk_done  = blk_done_r;
 
   // END OF STREAM
   logic [EOS_DELAY-1:0] eos_pipe_r;
@@ -281,6 +288,11 @@ module bfec_handoff
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  a_strobe_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (blk_start_r == '0 || blk_start_r == '1) && (blk_done_r == '0 || blk_done_r == '1))
+  else $error("block strobe copies differ");
+
   a_ctrl_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_valid, i_eos}))
   else $error("handoff valid or eos unknown");

@@ -54,19 +54,20 @@ module bfec_top
   logic                   tx_ev_len_long;
 
   // RESET
-  // The receive units take registered copies of their reset, one per unit so that each tree
-  // starts at its own flop. The LLR port still accepts a word in exactly the cycles with
-  // i_rst_n high and RX_EN set, because the word waits one cycle in the input register and
-  // meets the framer in the cycle its reset has caught up.
+  // The receive units take registered copies of their reset, one per unit and, for the window,
+  // one per part and decoder, so that each tree starts at its own flop. The LLR port still
+  // accepts a word in exactly the cycles with i_rst_n high and RX_EN set, because the word
+  // waits one cycle in the input register and meets the framer in the cycle its reset has
+  // caught up.
   localparam int unsigned RX_FRAMER = 0;
   localparam int unsigned RX_LDPC = 1;
   localparam int unsigned RX_HANDOFF = 2;
-  localparam int unsigned RX_WINDOW = 3;
-  localparam int unsigned RX_OUTER = 4;
-  localparam int unsigned RX_UNITS = 5;
+  localparam int unsigned RX_OUTER = 3;
+  localparam int unsigned RX_WINDOW = 4;  // first of WIN_RST_COPIES
+  localparam int unsigned RX_COPIES = RX_WINDOW + WIN_RST_COPIES;
 
   logic rx_run;  // the LLR port accepts a word
-  (* keep *) logic [RX_UNITS-1:0] rx_rst_n_r;
+  (* keep *) logic [RX_COPIES-1:0] rx_rst_n_r;
   (* keep *) logic out_rst_n_r;
   (* keep *) logic out_rx_en_r;
 
@@ -75,7 +76,7 @@ module bfec_top
   // The output stage follows RX_EN from the register's next value, so it closes an open packet
   // in the same cycle as the register reads 0, and only i_rst_n reaches it a cycle late.
   always_ff @(posedge i_clk) begin
-    rx_rst_n_r  <= {RX_UNITS{rx_run}};
+    rx_rst_n_r  <= {RX_COPIES{rx_run}};
     out_rst_n_r <= i_rst_n;
     out_rx_en_r <= rx_en_nxt;
   end
@@ -137,9 +138,9 @@ module bfec_top
   );
 
   // HANDOFF
-  logic ho_blk_start;
+  logic [BLK_START_COPIES-1:0] ho_blk_start;
   blk_info_t ho_blk_info;
-  logic ho_blk_done;
+  logic [BLK_DONE_COPIES-1:0] ho_blk_done;
   logic ho_eos;
   logic ho_tile_valid;
   tile_wr_t ho_tile;
@@ -183,7 +184,7 @@ module bfec_top
 
   bfec_sc_window u_sc_window (
       .i_clk(i_clk),
-      .i_rst_n(rx_rst_n_r[RX_WINDOW]),
+      .i_rst_n(rx_rst_n_r[RX_WINDOW+:WIN_RST_COPIES]),
       .i_blk_start(ho_blk_start),
       .i_blk_info(ho_blk_info),
       .i_blk_done(ho_blk_done),
@@ -280,7 +281,7 @@ module bfec_top
       .i_fr_ev_loss(fr_ev_loss),
       .i_fr_ev_slip(fr_ev_slip),
       .i_ho_ev_inner_corr(ho_ev_inner_corr),
-      .i_ho_ev_frame(ho_blk_done),
+      .i_ho_ev_frame(ho_blk_done[BLK_DONE_PASS]),
       .i_sw_ev_flips(sw_ev_flips),
       .i_sw_ev_veto(sw_ev_veto),
       .i_sw_ev_stale(sw_ev_stale),

@@ -3,20 +3,20 @@ module bfec_sc_window
   import bfec_pkg::*;
   import bfec_sc_win_pkg::*;
 (
-    input logic i_clk,
-    input logic i_rst_n,
+    input logic                      i_clk,
+    input logic [WIN_RST_COPIES-1:0] i_rst_n,
 
     // handoff
-    input logic                           i_blk_start,
-    input blk_info_t                      i_blk_info,
-    input logic                           i_blk_done,
-    input logic                           i_eos,
-    input logic                           i_tile_valid,
-    input tile_wr_t                       i_tile,
-    input logic      [ROWS_PER_CYCLE-1:0] i_rsyn_valid,
-    input row_syn_t  [ROWS_PER_CYCLE-1:0] i_rsyn,
-    input logic                           i_csyn_valid,
-    input col_syn_t                       i_csyn,
+    input logic      [BLK_START_COPIES-1:0] i_blk_start,
+    input blk_info_t                        i_blk_info,
+    input logic      [ BLK_DONE_COPIES-1:0] i_blk_done,
+    input logic                             i_eos,
+    input logic                             i_tile_valid,
+    input tile_wr_t                         i_tile,
+    input logic      [  ROWS_PER_CYCLE-1:0] i_rsyn_valid,
+    input row_syn_t  [  ROWS_PER_CYCLE-1:0] i_rsyn,
+    input logic                             i_csyn_valid,
+    input col_syn_t                         i_csyn,
 
     // drain
     output logic   o_drain_valid,
@@ -32,6 +32,20 @@ module bfec_sc_window
 
   localparam int unsigned SPACE_W = $clog2(PASS_SPACING + 1);
   localparam int unsigned ASSIGNED_W = $clog2(WIN_SLOTS + 1);
+
+  // RESET AND STROBE COPIES
+  // Each part gets its own reset copy, so that every part buffers its own reset net.
+  logic rst_n;
+  logic slot_start;
+  logic pass_start;
+  logic pass_done;
+  logic csyn_done;
+
+  assign rst_n = i_rst_n[WIN_RST_TOP];
+  assign slot_start = i_blk_start[BLK_START_SLOT];
+  assign pass_start = i_blk_start[BLK_START_PASS];
+  assign pass_done = i_blk_done[BLK_DONE_PASS];
+  assign csyn_done = i_blk_done[BLK_DONE_CSYN];
 
   // BLOCK INDICES
   // Index i lives in slot i mod 7. Each slot remembers whether its index holds a block and
@@ -51,7 +65,7 @@ module bfec_sc_window
   assign prev_slot = slot_step(next_slot_r, -1);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       next_slot_r <= '0;
       next_par_r <= 1'b0;
       assigned_r <= '0;
@@ -62,16 +76,16 @@ module bfec_sc_window
       stream_idle_r <= 1'b1;
       csyn_slot_r <= '0;
     end else begin
-      if (i_blk_done) csyn_slot_r <= slot_step(fill_slot_r, 1);
-      if (i_blk_start || assign_absent) begin
+      if (csyn_done) csyn_slot_r <= slot_step(fill_slot_r, 1);
+      if (slot_start || assign_absent) begin
         next_slot_r <= slot_step(next_slot_r, 1);
         next_par_r  <= !next_par_r;
         if (assigned_r != ASSIGNED_W'(WIN_SLOTS)) assigned_r <= assigned_r + 1'b1;
-        present_r[next_slot_r] <= i_blk_start;
-        set_ok_r[next_slot_r] <= i_blk_start && !i_blk_info.sos && !i_blk_info.start_flag
+        present_r[next_slot_r] <= slot_start;
+        set_ok_r[next_slot_r] <= slot_start && !i_blk_info.sos && !i_blk_info.start_flag
             && assigned_r != '0 && present_r[prev_slot];
       end
-      if (i_blk_start) begin
+      if (slot_start) begin
         fill_slot_r <= next_slot_r;
         fill_par_r <= next_par_r;
         stream_idle_r <= 1'b0;
@@ -83,7 +97,7 @@ module bfec_sc_window
 
   // Column groups start in the cycle of the done of the block they belong to.
   slot_t csyn_slot;
-  assign csyn_slot = i_blk_done ? slot_step(fill_slot_r, 1) : csyn_slot_r;
+  assign csyn_slot = csyn_done ? slot_step(fill_slot_r, 1) : csyn_slot_r;
 
   // PASS LAUNCH
   // A present block's pass starts two cycles after its done. While no stream is active, a
@@ -109,17 +123,17 @@ module bfec_sc_window
     end
   end
 
-  assign launch_absent = stream_idle_r && !done_pending_r && !i_blk_start && !busy
+  assign launch_absent = stream_idle_r && !done_pending_r && !pass_start && !busy
       && spacing_ok && held;
   assign assign_absent = launch_absent;
   assign launch = (done_pending_r && spacing_ok) || launch_absent;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       done_pending_r <= 1'b0;
       since_start_r  <= SPACE_W'(PASS_SPACING);
     end else begin
-      if (i_blk_done) begin
+      if (pass_done) begin
         done_pending_r <= 1'b1;
         done_slot_r <= fill_slot_r;
         done_par_r <= fill_par_r;
@@ -173,7 +187,7 @@ module bfec_sc_window
 
   bfec_sc_win_sched u_sched (
       .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
+      .i_rst_n       (i_rst_n[WIN_RST_SCHED]),
       .i_start       (launch),
       .i_jpar        (launch_par),
       .i_set_valid   (launch_set_valid),
@@ -213,7 +227,7 @@ module bfec_sc_window
 
   bfec_sc_win_syn u_syn (
       .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_rst_n     (i_rst_n[WIN_RST_SYN]),
       .i_rd_valid  (rd_valid),
       .i_rd_slot   (rd_slot),
       .i_rd_code   (rd_code),
@@ -241,7 +255,7 @@ module bfec_sc_window
   for (genvar d = 0; d < DECODERS; d++) begin : g_dec
     bfec_bch_dec u_dec (
         .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
+        .i_rst_n(i_rst_n[WIN_RST_DEC+d]),
         .i_valid(dec_in_valid[d]),
         .i_syn  (dec_in_syn[d]),
         .o_valid(dec_out_valid[d]),
@@ -269,7 +283,7 @@ module bfec_sc_window
 
   bfec_sc_win_rec u_rec (
       .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
+      .i_rst_n       (i_rst_n[WIN_RST_REC]),
       .i_busy        (busy),
       .i_tau         (tau),
       .i_q_last      (q_last),
@@ -304,7 +318,7 @@ module bfec_sc_window
 
   bfec_sc_win_commit u_commit (
       .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_rst_n     (i_rst_n[WIN_RST_COMMIT]),
       .i_slot_tab  (slot_tab_r),
       .i_feed      (feed),
       .o_query_ofs (query_ofs),
@@ -332,7 +346,7 @@ module bfec_sc_window
 
   bfec_sc_win_track u_track (
       .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_rst_n     (i_rst_n[WIN_RST_TRACK]),
       .i_set_slot  (slot_tab_r[PASS_SETS:1]),
       .i_issue     (issue_flat),
       .i_queued    (queued),
@@ -344,7 +358,7 @@ module bfec_sc_window
 
   bfec_sc_win_dq u_dq (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (i_rst_n[WIN_RST_DQ]),
       .i_push       (push),
       .o_wr         (dq_wr),
       .o_count      (dq_count),
@@ -392,7 +406,7 @@ module bfec_sc_window
 
   bfec_sc_win_mem u_mem (
       .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_rst_n     (i_rst_n[WIN_RST_MEM]),
       .i_fill_valid(i_tile_valid),
       .i_fill      (i_tile),
       .i_fill_slot (fill_slot_r),
@@ -424,7 +438,7 @@ module bfec_sc_window
 
   bfec_sc_win_drain u_drain (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (i_rst_n[WIN_RST_DRAIN]),
       .i_start      (drain_start),
       .i_present    (present_r[drain_slot]),
       .i_chk_skip   (!set_ok_r[drain_slot]),
@@ -443,25 +457,31 @@ module bfec_sc_window
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  a_copies_in_step :
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+      (i_rst_n == '0 || i_rst_n == '1) && (i_blk_start == '0 || i_blk_start == '1)
+      && (i_blk_done == '0 || i_blk_done == '1))
+  else $error("reset or block strobe copies differ");
+
   logic [BANKS-1:0] dq_busy;
   always_comb begin
     for (int b = 0; b < BANKS; b++) dq_busy[b] = dq_count[b] != '0;
   end
 
   a_launch_queues_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) launch |-> dq_busy == '0)
+  assert property (@(posedge i_clk) disable iff (!rst_n) launch |-> dq_busy == '0)
   else $error("pass launched with deltas still queued");
 
   a_launch_rows_in :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) launch |-> !row_held)
+  assert property (@(posedge i_clk) disable iff (!rst_n) launch |-> !row_held)
   else $error("pass launched with a row syndrome still held");
 
   a_done_one_pending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_blk_done |-> !done_pending_r)
+  assert property (@(posedge i_clk) disable iff (!rst_n) pass_done |-> !done_pending_r)
   else $error("block done while the previous block's pass waits");
 
   a_tile_in_block :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tile_valid |-> !stream_idle_r)
+  assert property (@(posedge i_clk) disable iff (!rst_n) i_tile_valid |-> !stream_idle_r)
   else $error("tile outside a block");
 
   // A committing decode never has a delta still queued for its own code; if it had, the
@@ -484,11 +504,11 @@ module bfec_sc_window
   end
 
   a_commit_not_queued :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (commit & commit_queued) == '0)
+  assert property (@(posedge i_clk) disable iff (!rst_n) (commit & commit_queued) == '0)
   else $error("commit of a code with a delta still queued");
 
   a_drain_slot_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
       (i_tile_valid && dr_mem_rd) |-> fill_slot_r != dr_mem_slot)
   else $error("tile written into the slot being drained");
 `endif

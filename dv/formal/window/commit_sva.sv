@@ -186,7 +186,7 @@ endmodule
 
 bind bfec_sc_window bfec_sc_win_commit_sva u_commit_sva (
     .i_clk     (i_clk),
-    .i_rst_n   (i_rst_n),
+    .i_rst_n   (rst_n),
     .i_slot_tab(slot_tab_r),
     .i_feed    (feed),
     .i_commit  (commit),

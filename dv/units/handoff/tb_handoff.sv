@@ -32,9 +32,9 @@ module tb_handoff;
   logic llr_valid;
   llr_t [LANES-1:0] llr;
 
-  logic blk_start;
+  logic [BLK_START_COPIES-1:0] blk_start;
   blk_info_t blk_info;
-  logic blk_done;
+  logic [BLK_DONE_COPIES-1:0] blk_done;
   logic eos_out;
   logic tile_valid;
   tile_wr_t tile;
@@ -648,7 +648,7 @@ module tb_handoff;
         ho_block b;
         b = blocks[exp_done[cycle]];
         checks++;
-        if (blk_done !== 1'b1) fail($sformatf("block %0d: done missing", b.serial));
+        if (blk_done !== '1) fail($sformatf("block %0d: done missing", b.serial));
         checks++;
         if (b.rows_seen != ROWS || b.tiles_seen != 2 * TILES)
           fail($sformatf(
@@ -661,7 +661,7 @@ module tb_handoff;
         last_done_cycle = cycle;
         n_done++;
         exp_done.delete(cycle);
-      end else if (blk_done !== 1'b0) begin
+      end else if (blk_done !== '0) begin
         fail("unexpected block done");
       end
 
@@ -670,7 +670,7 @@ module tb_handoff;
         ho_block b;
         b = blocks[exp_start[cycle]];
         checks++;
-        if (blk_start !== 1'b1) fail($sformatf("block %0d: start missing", b.serial));
+        if (blk_start !== '1) fail($sformatf("block %0d: start missing", b.serial));
         else if (blk_info.sos !== b.sos || blk_info.start_flag !== b.start_flag)
           fail($sformatf(
                "block %0d: info sos %b flag %b, want %b %b (field %h)",
@@ -689,7 +689,7 @@ module tb_handoff;
         open_block = b;
         n_start++;
         exp_start.delete(cycle);
-      end else if (blk_start !== 1'b0) begin
+      end else if (blk_start !== '0) begin
         fail("unexpected block start");
       end
 

@@ -56,10 +56,10 @@ module tb_window;
 
   bfec_sc_window u_dut (
       .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_blk_start    (i_blk_start),
+      .i_rst_n        ({WIN_RST_COPIES{i_rst_n}}),
+      .i_blk_start    ({BLK_START_COPIES{i_blk_start}}),
       .i_blk_info     (i_blk_info),
-      .i_blk_done     (i_blk_done),
+      .i_blk_done     ({BLK_DONE_COPIES{i_blk_done}}),
       .i_eos          (i_eos),
       .i_tile_valid   (i_tile_valid),
       .i_tile         (i_tile),
