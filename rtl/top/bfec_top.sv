@@ -82,12 +82,14 @@ module bfec_top
   end
 
   // LLR INPUT REGISTER
+  // The word loads every cycle, because the framer reads it only with its valid, which keeps
+  // i_llr_valid off the enables of 5,760 flops.
   logic             llr_valid_r;
   llr_t [LANES-1:0] llr_r;
 
   always_ff @(posedge i_clk) begin
     llr_valid_r <= rx_run && i_llr_valid;
-    if (i_llr_valid) llr_r <= i_llr;
+    llr_r       <= i_llr;
   end
 
   // FRAMER
