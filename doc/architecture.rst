@@ -59,7 +59,7 @@ Path resets
 
 The reset of the receive units is ``i_rst_n`` combined with ``rx_en`` and registered in the top, so that no tree of about half a million loads hangs off an input port. There is one flop for each unit, and the window gets one for its own logic, one for each of its parts and one for each component decoder, because its top is synthesized with the parts as black boxes and cannot buffer a net that it shares with them. The flops carry ``keep`` so that synthesis does not merge them. The LLR input gets a register of its own in step with them, so the port still takes a word in every cycle with ``i_rst_n`` high and ``RX_EN`` set, and the units see that word in the cycle they leave reset. This costs one cycle of latency and 5,761 flops. The LLR word loads in every cycle and only its valid bit follows ``i_llr_valid``, because the framer reads the word only with its valid. This keeps ``i_llr_valid`` off the enables of 5,760 flops.
 
-The output stage keeps the global reset, registered once, and sees ``rx_en`` on its own, so that a packet already started on the AXI port can close with a flagged tlast beat. Its copy of ``rx_en`` is registered from the value the register takes next, so it acts in the same cycle as the register and the closing beat comes at the same time as before. The AXI handshake is gated by the registered global reset to keep it closed in the cycle the reset reaches the stage. The enables of the output buffer's macros are also gated by ``i_rst_n`` itself, because the registered copy is unknown at the first clock edge after power-up and a macro must never see an unknown enable.
+The output stage keeps the global reset, registered once, and sees ``rx_en`` on its own, so that a packet already started on the AXI port can close with a flagged tlast beat. Its copy of ``rx_en`` is registered from the value the register takes next, so it acts in the same cycle as the register and the closing beat comes at the same time as before. ``o_rx_tvalid`` is gated by the registered global reset to keep it low in the cycle the reset reaches the stage. ``i_rx_tready`` reaches the stage ungated, which keeps its port path short. In that cycle the stage is in reset, and the only register that still follows ``i_rx_tready`` is the beat data, which is not offered while ``o_rx_tvalid`` is low. The enables of the output buffer's macros are also gated by ``i_rst_n`` itself, because the registered copy is unknown at the first clock edge after power-up and a macro must never see an unknown enable.
 
 The transmit path registers ``i_rst_n`` with ``tx_en`` the same way and gates its handshakes with the raw inputs as well. The register file keeps ``i_rst_n`` itself (fewer than a thousand flops), because its bus timing around reset is specified from the port.
 

@@ -230,13 +230,13 @@ module bfec_top
   logic [STATUS_W-1:0] ro_hdr_status;
 
   // The output stage keeps the global reset so that a packet already started when the
-  // receive path is disabled can close with a flagged tlast beat. Its handshake is closed in
-  // the cycle its reset is applied.
+  // receive path is disabled can close with a flagged tlast beat. Its tvalid is closed in the
+  // cycle its reset is applied. i_rx_tready reaches it ungated to keep the port path short.
+  // In that cycle the stage is in reset, and the only register that still follows tready is
+  // the beat data, which is not offered while tvalid is low.
   logic rx_tvalid;
-  logic rx_tready;
 
   assign o_rx_tvalid = rx_tvalid && out_rst_n_r;
-  assign rx_tready   = i_rx_tready && out_rst_n_r;
 
   bfec_rx_out u_rx_out (
       .i_clk(i_clk),
@@ -248,7 +248,7 @@ module bfec_top
       .i_res_valid(od_res_valid),
       .i_res(od_res),
       .o_tvalid(rx_tvalid),
-      .i_tready(rx_tready),
+      .i_tready(i_rx_tready),
       .o_tdata(o_rx_tdata),
       .o_tkeep(o_rx_tkeep),
       .o_tlast(o_rx_tlast),
@@ -338,8 +338,8 @@ module bfec_top
   assert property (@(posedge i_clk) disable iff (!i_rst_n) llr_valid_r |-> rx_rst_n_r[RX_FRAMER])
   else $error("LLR word presented to the framer in reset");
   a_rx_closed_in_reset :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !out_rst_n_r |-> !o_rx_tvalid && !rx_tready)
-  else $error("AXI handshake open while the output stage is in reset");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !out_rst_n_r |-> !o_rx_tvalid)
+  else $error("AXI beat offered while the output stage is in reset");
   a_rx_tvalid_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_rx_tvalid))
   else $error("RX tvalid unknown");
