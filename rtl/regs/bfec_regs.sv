@@ -154,6 +154,7 @@ module bfec_regs
   logic [REG_DATA_W-1:0] rdata;
   logic                  mapped;
   logic                  read_only;
+  logic [      CFGS-1:0] cfg_sel_r;  // a write to each configuration register is set up
 
   assign capture = i_psel && !ready_r;
   assign commit  = i_psel && i_penable && ready_r && write_ok_r;
@@ -165,8 +166,10 @@ module bfec_regs
       write_ok_r <= 1'b0;
       err_r      <= 1'b0;
       rdata_r    <= '0;
+      cfg_sel_r  <= '0;
     end else begin
       ready_r <= capture;
+      for (int c = 0; c < CFGS; c++) cfg_sel_r[c] <= capture && i_pwrite && i_paddr == CFG_ADDR[c];
       if (capture) begin
         addr_r     <= i_paddr;
         write_ok_r <= i_pwrite && mapped && !read_only;
@@ -198,9 +201,11 @@ module bfec_regs
   logic [CFGS-1:0][REG_DATA_W-1:0] cfg_mask;
   logic [CFGS-1:0]                 cfg_write;
 
+  // The address decode of a configuration write is registered in the setup phase, so that
+  // i_penable meets a single gate before the write enables.
   always_comb begin
     for (int c = 0; c < CFGS; c++) begin
-      cfg_write[c] = commit && addr_r == CFG_ADDR[c];
+      cfg_write[c] = i_psel && i_penable && cfg_sel_r[c];
       cfg_mask[c]  = strobe_mask & CFG_WMASK[c] & {REG_DATA_W{cfg_write[c]}};
       cfg_nxt[c]   = (cfg_r[c] & ~cfg_mask[c]) | (i_pwdata & cfg_mask[c]);
     end
@@ -360,6 +365,16 @@ module bfec_regs
   logic [BER_STATUS_WINDOWS_W-1:0] ber_windows;
   logic                            ber_done;
 
+  // K as a write would leave it, whether or not a write takes place, so that the test for a
+  // one-frame window does not wait for the write enable.
+  logic [         BER_CFG_K_W-1:0] ber_k_mask;
+  logic [         BER_CFG_K_W-1:0] ber_k_written;
+
+  assign ber_k_mask = strobe_mask[BER_CFG_K_LSB+:BER_CFG_K_W]
+      & CFG_WMASK[CFG_BER][BER_CFG_K_LSB+:BER_CFG_K_W];
+  assign ber_k_written = (cfg_r[CFG_BER][BER_CFG_K_LSB+:BER_CFG_K_W] & ~ber_k_mask)
+      | (i_pwdata[BER_CFG_K_LSB+:BER_CFG_K_W] & ber_k_mask);
+
   bfec_regs_ber #(
       .INNER_W(INNER_CORR_W),
       .FLIPS_W(FLIPS_W),
@@ -375,6 +390,7 @@ module bfec_regs
       .i_frame     (ho_frame_r),
       .i_restart   (cfg_write[CFG_BER]),
       .i_k         (cfg_nxt[CFG_BER][BER_CFG_K_LSB+:BER_CFG_K_W]),
+      .i_k_zero    (ber_k_written == '0),
       .o_total     (ber_total),
       .o_k         (ber_k),
       .o_valid     (ber_valid),
@@ -470,6 +486,15 @@ module bfec_regs
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  logic [CFGS-1:0] cfg_write_ref;
+  always_comb begin
+    for (int c = 0; c < CFGS; c++) cfg_write_ref[c] = commit && addr_r == CFG_ADDR[c];
+  end
+
+  a_cfg_write_decode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cfg_write == cfg_write_ref)
+  else $error("configuration write decode differs from the captured access");
+
   if (FR_CFG_THRESH_W != FR_THRESH_W || FR_CFG_N_LOCK_W != FR_COUNT_W ||
       FR_CFG_N_LOSS_W != FR_COUNT_W || REL_CFG_THRESH_W != REL_THRESH_W ||
       REL_CFG_N_BURST_W != UNSAT_W || TX_STATUS_STATUS_W != STATUS_W ||

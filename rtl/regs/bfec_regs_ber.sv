@@ -20,6 +20,7 @@ module bfec_regs_ber #(
 
     input logic           i_restart,  // register write, the window starts again this cycle
     input logic [K_W-1:0] i_k,        // K in force from this cycle
+    input logic           i_k_zero,   // K of a restart is zero, valid with i_restart
 
     output logic [TOTAL_W-1:0] o_total,
     output logic [    K_W-1:0] o_k,
@@ -61,7 +62,7 @@ module bfec_regs_ber #(
   assign frames_nxt = i_restart ? FRAMES_W'(frame_r) : frames_r + FRAMES_W'(frame_r);
 
   // A restart with K = 0 and a frame in the same cycle closes a one-frame window at once.
-  assign close = frame_r && (i_restart ? i_k == '0 : frames_r == last_r);
+  assign close = frame_r && (i_restart ? i_k_zero : frames_r == last_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -111,6 +112,9 @@ module bfec_regs_ber #(
   a_frames_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_restart |-> frames_r <= last_r)
   else $error("window ran past 2^K frames");
+  a_k_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_restart |-> i_k_zero == (i_k == '0))
+  else $error("zero K of a restart misreported");
   a_clear_after_close :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) close |=> acc_r == '0 && frames_r == '0)
   else $error("window not restarted after closing");
