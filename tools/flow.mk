@@ -218,16 +218,45 @@ $(addprefix gls-reset-routed-,$(SYN_UNITS)): gls-reset-routed-%:
 gls-reset-bfec_top: $(TOP_NETLISTS)
 	$(call gls_reset_run,bfec_top,$(TOP_NETLISTS),$(SYN_TOP_BUILD)/gls)
 
-# The top-level noise-free case on the linked netlist, checked against the model as in RTL,
-# over fewer frames.
+# TOP-LEVEL CASE ON NETLISTS
+# The noise-free case of dv/tb against the model, as in RTL, over fewer frames, in four states
+# from unknown flops and RAM words, with the eight control outputs of bfec_top checked in every
+# cycle out of reset.
 GLS_TOP_SEED := 11
-GLS_TOP_FRAMES ?= 4
+GLS_TOP_FRAMES ?= 6
+GLS_TOP_ARGS = +test=noise-free +frames=$(GLS_TOP_FRAMES) +known_check
+GLS_TB_SOURCES := $(shell grep "^dv/" $(TOP_TB_F))
+GLS_TB_DPI = $(call sim_dpi,$(MODEL_SO)) $(call sim_dpi,$(TOP_TB_SO))
+
+# $(call gls_top_run,DESIGN_FILES,LOG): pass only on exit 0 and the line TEST PASSED.
+define gls_top_run
+mkdir -p $(dir $(2))
+/usr/bin/time -v $(call sim_run,bfec_tb,$(GLS_TOP_SEED),-nospecify -f $(MACRO_F) $(1) \
+  $(GLS_TB_SOURCES) $(GLS_CELL_MODELS) $(GLS_TB_DPI) $(GLS_TOP_ARGS)) > $(2) 2>&1; \
+  rc=$$?; grep -E 'TEST PASSED|frames out|control outputs checked|Error|Maximum resident|Elapsed' $(2) | head; \
+  [ $$rc -eq 0 ] && grep -q '^TEST PASSED' $(2)
+endef
+
+# The whole linked netlist. GLS_TOP_NETLISTS may name netlists built elsewhere.
+GLS_TOP_NETLISTS ?= $(TOP_NETLISTS)
 .PHONY: gls-top-noise-free
-gls-top-noise-free: $(TOP_NETLISTS) $(MODEL_SO)
-	mkdir -p $(SYN_TOP_BUILD)/gls
-	/usr/bin/time -v $(call sim_run,bfec_tb,$(GLS_TOP_SEED),-nospecify -f $(MACRO_F) \
-	  $(GLS_PACKAGES) $(TOP_NETLISTS) $(shell grep "^dv/" $(TOP_TB_F)) $(GLS_CELL_MODELS) \
-	  $(call sim_dpi,$(MODEL_SO)) $(call sim_random_state,$(GLS_TOP_SEED),bfec_top) \
-	  +test=noise-free +frames=$(GLS_TOP_FRAMES)) > $(SYN_TOP_BUILD)/gls/noise-free.log 2>&1; \
-	  rc=$$?; grep -E 'TEST PASSED|Error|Maximum resident|Elapsed' $(SYN_TOP_BUILD)/gls/noise-free.log | head; \
-	  [ $$rc -eq 0 ] && grep -q '^TEST PASSED' $(SYN_TOP_BUILD)/gls/noise-free.log
+gls-top-noise-free: $(GLS_TOP_NETLISTS) $(MODEL_SO) $(TOP_TB_SO)
+	$(call gls_top_run,$(GLS_PACKAGES) $(GLS_TOP_NETLISTS),$(SYN_TOP_BUILD)/gls/noise-free.log)
+
+# bfec_top in RTL with one unit's netlist in place of its RTL. The unit keeps its package, which
+# the RTL around it may import. The window netlist holds the component decoders.
+# GLS_NETLIST_DIR may point at the synthesis folder of another build.
+GLS_UNITS := $(TOP_UNITS) bfec_bch_dec
+GLS_NETLIST_DIR ?= $(SYN_BUILD)
+GLS_RTL_FILES := $(foreach list,$(shell sed -n 's/^-f //p' $(RTL_F)),$(shell cat $(list))) \
+  $(shell grep -v '^-f' $(RTL_F))
+gls_unit_lists_bfec_sc_window := rtl/window/window.f rtl/bch/bch.f
+gls_unit_lists = $(or $(gls_unit_lists_$(1)),rtl/$(unit_dir_$(1))/$(unit_dir_$(1)).f)
+gls_unit_rtl = $(filter-out %_pkg.sv,$(shell cat $(call gls_unit_lists,$(1))))
+gls_unit_netlist = $(GLS_NETLIST_DIR)/$(1)/$(1).v
+gls_unit_design = $(filter-out $(call gls_unit_rtl,$(1)),$(GLS_RTL_FILES)) $(call gls_unit_netlist,$(1))
+
+.PHONY: $(addprefix gls-unit-noise-free-,$(GLS_UNITS))
+$(addprefix gls-unit-noise-free-,$(GLS_UNITS)): gls-unit-noise-free-%: $(MODEL_SO) $(TOP_TB_SO)
+	@test -s $(call gls_unit_netlist,$*) || { echo 'no netlist $(call gls_unit_netlist,$*)'; exit 1; }
+	$(call gls_top_run,$(call gls_unit_design,$*),$(SYN_BUILD)/$*/gls/noise-free.log)
