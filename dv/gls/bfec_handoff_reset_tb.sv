@@ -11,6 +11,8 @@ module bfec_handoff_reset_tb;
   word_tag_t i_tag;
   logic i_eos;
   ldpc_cw_t [CW_PER_CYCLE-1:0] i_cw;
+  logic i_llr_valid;
+  llr_t [LANES-1:0] i_llr;
   logic o_blk_start;
   blk_info_t o_blk_info;
   logic o_blk_done;
@@ -24,9 +26,10 @@ module bfec_handoff_reset_tb;
   logic [$clog2(CW_PER_CYCLE*INNER_K+1)-1:0] o_ev_inner_corr;
 
   // IDLE INPUTS
-  assign i_cfg   = idle ? RX_CFG_DEF : 'x;
+  assign i_cfg = idle ? RX_CFG_DEF : 'x;
   assign i_valid = idle ? 1'b0 : 1'bx;
-  assign i_eos   = idle ? 1'b0 : 1'bx;
+  assign i_eos = idle ? 1'b0 : 1'bx;
+  assign i_llr_valid = idle ? 1'b0 : 1'bx;
 
   bfec_handoff u_dut (
       .i_clk(clk),
@@ -36,6 +39,8 @@ module bfec_handoff_reset_tb;
       .i_tag(i_tag),
       .i_eos(i_eos),
       .i_cw(i_cw),
+      .i_llr_valid(i_llr_valid),
+      .i_llr(i_llr),
       .o_blk_start(o_blk_start),
       .o_blk_info(o_blk_info),
       .o_blk_done(o_blk_done),

@@ -36,6 +36,7 @@ module bfec_rx_out_reset_tb;
       .i_clk(clk),
       .i_rst_n(rst_n),
       .i_rx_en(i_rx_en),
+      .i_ram_en(rst_n),
       .i_drain_valid(i_drain_valid),
       .i_drain(i_drain),
       .i_res_valid(i_res_valid),

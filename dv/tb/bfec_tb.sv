@@ -1343,6 +1343,7 @@ module bfec_tb;
     if (first == null) $fatal(1, "unknown test %s", name);
     if ($value$plusargs("frames=%d", frames)) first.frames = frames;
     if ($value$plusargs("watchdog=%d", watchdog)) first.watchdog = watchdog;
+    if ($test$plusargs("known_check")) known_check = 1;
 
     case (name)
       "gap-invariance": test_gap_invariance(first, long_frames);
@@ -1361,13 +1362,18 @@ module bfec_tb;
       "x-start": begin
         known_check = 1;
         run_pass(first);
-        $display("%s: control outputs checked in %0d cycles out of reset, unknown in %0d", name,
-                 known_cycles, unknown_cycles);
         check(unknown_at_start,
               "x-start: the control outputs were known before the first clock edge");
       end
       default: run_pass(first);
     endcase
+    if (known_check)
+      $display(
+          "%s: control outputs checked in %0d cycles out of reset, unknown in %0d",
+          name,
+          known_cycles,
+          unknown_cycles
+      );
 
     total_errors += own_errors;
     total_checks += own_checks;
