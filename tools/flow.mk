@@ -195,8 +195,12 @@ $(addprefix eq-,$(SYN_BLOCKS)): eq-%:
 
 # GATE-LEVEL SIMULATION
 # The netlist runs without timing on the platform's cell models, from unknown flops.
+# GLS_NETLIST_DIR and GLS_TOP_NETLISTS may name the netlists of another build, read in place.
 GLS_CELL_MODELS := $(addprefix -v ,$(ASAP7_CELL_MODELS))
 GLS_PACKAGES := rtl/common/bfec_pkg.sv rtl/common/bfec_gf_pkg.sv rtl/common/bfec_ldpc_pkg.sv
+GLS_NETLIST_DIR ?= $(SYN_BUILD)
+GLS_TOP_NETLISTS ?= $(TOP_NETLISTS)
+gls_unit_netlist = $(GLS_NETLIST_DIR)/$(1)/$(1).v
 gls_reset_sources_bfec_regs := rtl/regs/bfec_regs_map_pkg.sv dv/gls/bfec_regs_reset_tb.sv
 gls_reset_sources = $(or $(gls_reset_sources_$(1)),dv/gls/bfec_gls_reset_check.sv dv/gls/$(1)_reset_tb.sv)
 
@@ -208,15 +212,18 @@ $(call sim_run,$(1)_reset_tb,1,-nospecify -f $(MACRO_F) $(GLS_PACKAGES) $(2) \
   rc=$$?; tail -n 3 $(3)/reset.log; [ $$rc -eq 0 ] && grep -q '^TEST PASSED' $(3)/reset.log
 endef
 
-.PHONY: $(addprefix gls-reset-,$(SYN_UNITS) bfec_top) $(addprefix gls-reset-routed-,$(SYN_UNITS))
-$(addprefix gls-reset-,$(SYN_UNITS)): gls-reset-%: synth-%
-	$(call gls_reset_run,$*,$(call block_netlist,$*),$(SYN_BUILD)/$*/gls)
+define gls_reset_rule
+gls-reset-$(1): $(call gls_unit_netlist,$(1))
+	$$(call gls_reset_run,$(1),$(call gls_unit_netlist,$(1)),$(SYN_BUILD)/$(1)/gls)
+endef
+$(foreach unit,$(SYN_UNITS),$(eval $(call gls_reset_rule,$(unit))))
 
+.PHONY: $(addprefix gls-reset-,$(SYN_UNITS) bfec_top) $(addprefix gls-reset-routed-,$(SYN_UNITS))
 $(addprefix gls-reset-routed-,$(SYN_UNITS)): gls-reset-routed-%:
 	$(call gls_reset_run,$*,$(call pnr_results,$*)/6_final.v,$(PNR_BUILD)/$*/gls)
 
-gls-reset-bfec_top: $(TOP_NETLISTS)
-	$(call gls_reset_run,bfec_top,$(TOP_NETLISTS),$(SYN_TOP_BUILD)/gls)
+gls-reset-bfec_top: $(GLS_TOP_NETLISTS)
+	$(call gls_reset_run,bfec_top,$(GLS_TOP_NETLISTS),$(SYN_TOP_BUILD)/gls)
 
 # TOP-LEVEL CASE ON NETLISTS
 # The noise-free case of dv/tb against the model, as in RTL, over fewer frames, in four states
@@ -237,26 +244,26 @@ mkdir -p $(dir $(2))
   [ $$rc -eq 0 ] && grep -q '^TEST PASSED' $(2)
 endef
 
-# The whole linked netlist. GLS_TOP_NETLISTS may name netlists built elsewhere.
-GLS_TOP_NETLISTS ?= $(TOP_NETLISTS)
+# The whole linked netlist.
 .PHONY: gls-top-noise-free
 gls-top-noise-free: $(GLS_TOP_NETLISTS) $(MODEL_SO) $(TOP_TB_SO)
 	$(call gls_top_run,$(GLS_PACKAGES) $(GLS_TOP_NETLISTS),$(SYN_TOP_BUILD)/gls/noise-free.log)
 
 # bfec_top in RTL with one unit's netlist in place of its RTL. The unit keeps its package, which
-# the RTL around it may import. The window netlist holds the component decoders.
-# GLS_NETLIST_DIR may point at the synthesis folder of another build.
-GLS_UNITS := $(TOP_UNITS) bfec_bch_dec
-GLS_NETLIST_DIR ?= $(SYN_BUILD)
+# the RTL around it may import. The window netlist holds the component decoders, and the top's
+# own netlist takes the units in RTL.
+GLS_UNITS := $(TOP_UNITS) bfec_bch_dec bfec_top
 GLS_RTL_FILES := $(foreach list,$(shell sed -n 's/^-f //p' $(RTL_F)),$(shell cat $(list))) \
   $(shell grep -v '^-f' $(RTL_F))
 gls_unit_lists_bfec_sc_window := rtl/window/window.f rtl/bch/bch.f
 gls_unit_lists = $(or $(gls_unit_lists_$(1)),rtl/$(unit_dir_$(1))/$(unit_dir_$(1)).f)
-gls_unit_rtl = $(filter-out %_pkg.sv,$(shell cat $(call gls_unit_lists,$(1))))
-gls_unit_netlist = $(GLS_NETLIST_DIR)/$(1)/$(1).v
+gls_unit_rtl_bfec_top := rtl/top/bfec_top.sv
+gls_unit_rtl = $(or $(gls_unit_rtl_$(1)),$(filter-out %_pkg.sv,$(shell cat $(call gls_unit_lists,$(1)))))
 gls_unit_design = $(filter-out $(call gls_unit_rtl,$(1)),$(GLS_RTL_FILES)) $(call gls_unit_netlist,$(1))
 
+define gls_unit_rule
+gls-unit-noise-free-$(1): $(call gls_unit_netlist,$(1)) $(MODEL_SO) $(TOP_TB_SO)
+	$$(call gls_top_run,$(call gls_unit_design,$(1)),$(SYN_BUILD)/$(1)/gls/noise-free.log)
+endef
+$(foreach unit,$(GLS_UNITS),$(eval $(call gls_unit_rule,$(unit))))
 .PHONY: $(addprefix gls-unit-noise-free-,$(GLS_UNITS))
-$(addprefix gls-unit-noise-free-,$(GLS_UNITS)): gls-unit-noise-free-%: $(MODEL_SO) $(TOP_TB_SO)
-	@test -s $(call gls_unit_netlist,$*) || { echo 'no netlist $(call gls_unit_netlist,$*)'; exit 1; }
-	$(call gls_top_run,$(call gls_unit_design,$*),$(SYN_BUILD)/$*/gls/noise-free.log)
