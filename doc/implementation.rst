@@ -499,7 +499,14 @@ To show that the check can fail, one ``AND2`` in a copy of the routed ``bfec_reg
 Gate-level simulation
 ---------------------
 
-``make gls-reset-<unit>`` simulates the synthesized netlist of one unit with the platform's cell models and with timing switched off (specify blocks ignored). Every flop starts unknown. ``i_rst_n`` is held low for four cycles with every other input unknown, and the control outputs are checked once. Reset is then released with the control inputs idle (valid and start strobes low, ready high, the configuration at its register reset values), while data inputs stay unknown, and the control outputs are checked in each of the next 16 cycles. A unit passes only if all 17 checks find every control output known. The benches in ``dv/gls`` share one checker (``bfec_gls_reset_check``), so each names only its ports and control outputs. ``bfec_regs`` keeps its own bench, which checks every output. ``make pnr-<unit>`` runs the same check on the routed netlist, and ``make gls-reset-routed-<unit>`` runs it alone.
+The synthesized netlists run in the simulator on the platform's cell models, with timing switched off (specify blocks ignored) and every flop and RAM word unknown at the start. The figures below are for the unit netlists that ``make synth`` built from commit ``202d781``, read in place with ``GLS_NETLIST_DIR`` and ``GLS_TOP_NETLISTS``, and for the testbench of that commit with ``+known_check`` added.
+
+Reset check
+~~~~~~~~~~~
+
+``make gls-reset-<unit>`` holds ``i_rst_n`` low for four cycles with every other input unknown and checks the control outputs once. Reset is then released with the control inputs idle (valid and start strobes low, ready high, the configuration at its register reset values), while data inputs stay unknown, and the control outputs are checked in each of the next 16 cycles. A unit passes only if all 17 checks find every control output known. The benches in ``dv/gls`` share one checker (``bfec_gls_reset_check``), so each names only its ports and control outputs. ``bfec_regs`` keeps its own bench, which checks every output. ``make pnr-<unit>`` runs the same check on the routed netlist, and ``make gls-reset-routed-<unit>`` runs it alone. The checker run with no clock edge in reset fails every check on the transmit netlist, so the check can fail.
+
+Before this run the handoff bench left ``i_llr_valid`` and ``i_llr`` open, and the output-stage bench left ``i_ram_en`` open. Both are now driven: the LLR valid is low once reset is released, and the RAM enable follows the reset as in ``bfec_top``.
 
 .. list-table:: Reset check from unknown state (``make gls-reset-<unit>``)
    :header-rows: 1
@@ -531,7 +538,7 @@ Gate-level simulation
    * - ``bfec_handoff``
      - block strobes, ``o_eos``, the tile, row and column syndrome valids, ``o_ev_inner_corr``
      - pass
-     - not laid out
+     - pass, ``202d781``
    * - ``bfec_framer``
      - ``o_valid``, ``o_eos``, ``o_locked``, ``o_inverted`` and the three event outputs
      - pass
@@ -545,16 +552,116 @@ Gate-level simulation
      - pass (joined from its parts)
      - not laid out
 
-``bfec_regs`` and ``bfec_bch_dec`` were laid out again by ``make pnr``, with the same figures as in the table above, and equal to the RTL again. ``bfec_outer_dec`` and ``bfec_rx_out`` were not laid out again, and their routed netlists were not simulated. The checker run with no clock edge in reset fails every check on the transmit netlist, so the check can fail.
+The routed results of ``bfec_regs``, ``bfec_bch_dec`` and ``bfec_tx`` come from their layouts of ``cf9b300`` or earlier, and that of ``bfec_handoff`` from its layout of ``202d781`` (``make gls-reset-routed-bfec_handoff``, 7 s, 0.6 GB).
 
-``make gls-reset-bfec_top`` runs the same check on the linked netlist of ``make synth`` (5.2 million cells), with the eight control outputs of ``bfec_top``: ``o_rx_tvalid``, ``o_rx_tlast``, ``o_rx_tuser``, ``o_tx_tready``, ``o_line_valid``, ``o_pready``, ``o_pslverr`` and ``o_irq``. All 17 checks passed, in 28 s and 6.5 GB.
+``make gls-reset-bfec_top`` runs the same check on the linked netlist (5,493,414 cells), with the eight control outputs of ``bfec_top``: ``o_rx_tvalid``, ``o_rx_tlast``, ``o_rx_tuser``, ``o_tx_tready``, ``o_line_valid``, ``o_pready``, ``o_pslverr`` and ``o_irq``. All 17 checks passed, in 56 s and 7.0 GB.
 
-``make gls-top-noise-free`` runs the top-level noise-free case on the linked netlist over four frames, with the model over DPI and the same checks as the RTL case. It has not passed after two attempts:
+Noise-free case with one unit's netlist
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- From a random two-state start, as in the RTL case, the simulator reached 22.9 GB in 3 min 9 s, still compiling, and the run was stopped so that the machine's other jobs could keep running.
-- In four states from unknown flops and memories, the run finished in 3 min 37 s and 9.4 GB, and failed. Four frames came out in order with none flagged or dropped, and the framer locked on frame 2, but every one of the 956 output beats carried unknown data bits, one ``tlast`` beat had an unknown ``o_rx_tuser``, the model matched frame counter 5 where the design released 3, and the latency was 2,150 cycles. The RTL case starts from random known values instead, so this run tells that unknown state reaches the output data and a ``tuser`` bit after reset, and the cause was not traced. 970 of 980 checks failed.
+``make gls-unit-noise-free-<unit>`` runs the top-level noise-free case of ``dv/tb`` on ``bfec_top`` in RTL with one unit's netlist in place of that unit's RTL. It is the per-unit form of both gate-level checks of the whole design:
 
-Because of this, each unit's netlist was given the reset check alone (the table above), and the linked netlist the top reset check.
+- six frames are sent, and the four that follow the lock are compared with the model exactly as in the RTL case,
+- with ``+known_check`` the eight control outputs of ``bfec_top`` are checked in every cycle out of reset (3,017 cycles), as in ``test-top-x-start``.
+
+The run is four-state from unknown flops and RAM words, with the reset of 8 cycles that ``test-top-x-start`` also uses. The same case runs with the top's own netlist (glue and registered resets, units in RTL) and with each window part's netlist. The commit stage and the delta queues of the window have no case of their own, because the window's assertions read their registers by hierarchical name. To show that the case can fail, one output inverter of ``o_rx_tdata[100]`` in a copy of the output-stage netlist was turned into a buffer, and every frame then differed from the model in 239 bits.
+
+.. list-table:: Noise-free case, one netlist in the RTL top (``make gls-unit-noise-free-<unit>``)
+   :header-rows: 1
+
+   * - Netlist
+     - Cells
+     - Result
+     - Time, memory
+   * - ``bfec_top`` alone
+     - 17,343
+     - pass
+     - 36 s, 2.0 GB
+   * - ``bfec_framer``
+     - 584,264
+     - pass
+     - 1 min 13 s, 2.9 GB
+   * - ``bfec_ldpc_dec``
+     - 1,775,709
+     - pass
+     - 2 min 41 s, 4.9 GB
+   * - ``bfec_handoff``
+     - 376,436
+     - pass
+     - 33 s, 2.0 GB
+   * - ``bfec_sc_window``
+     - about 2.19 million
+     - fail, unknown output data (see below)
+     - 4 min 5 s, 6.1 GB
+   * - ``bfec_sc_win_sched``
+     - 6,197
+     - pass
+     - 1 min 15 s, 1.6 GB
+   * - ``bfec_sc_win_syn``
+     - 694,140
+     - pass
+     - 4 min 39 s, 3.3 GB
+   * - ``bfec_sc_win_rec``
+     - 129,051
+     - pass
+     - 1 min 56 s, 1.7 GB
+   * - ``bfec_sc_win_track``
+     - 150,126
+     - pass
+     - 2 min 7 s, 2.1 GB
+   * - ``bfec_sc_win_mem``
+     - 451,365
+     - fail, unknown output data (see below)
+     - 4 min 47 s, 3.6 GB
+   * - ``bfec_sc_win_drain``
+     - 65,533
+     - pass
+     - 1 min 24 s, 1.6 GB
+   * - ``bfec_bch_dec``
+     - 17,261
+     - pass
+     - 35 s, 1.5 GB
+   * - ``bfec_outer_dec``
+     - 68,799
+     - pass
+     - 35 s, 2.0 GB
+   * - ``bfec_rx_out``
+     - 160,890
+     - pass
+     - 31 s, 1.7 GB
+   * - ``bfec_regs``
+     - 4,446
+     - pass
+     - 35 s, 1.4 GB
+   * - ``bfec_tx``
+     - 315,217
+     - pass
+     - 41 s, 2.3 GB
+
+Unknown data from the block memory
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Only the window and, of its parts, the block memory (``bfec_sc_win_mem``) fail, both with unknown output data. With the memory netlist alone, 540 of the 956 output beats carry unknown data bits, 368 drained words carry unknown bits (421 of 1,101 in the first of them), and ``o_rx_tuser`` is unknown in 5 cycles out of reset.
+
+The lane fields of the reliability and data-plane accesses (``i_rel_lane``, ``i_rmw_lane``) come from registers of the record stage that are not reset, and they stay unknown until the first stripes have passed. Their strobes (``rel_rd``, ``rmw_rd``, ``rmw_wr``) are low then, so the RTL ignores them. In the netlist the access logic of the 224 macros reconverges on those bits, so an unknown bit reaches the macro pins although every completion of it gives the same value. We showed this on the memory netlist alone:
+
+- with every strobe low and the lane fields unknown, 207 of the 224 macros see an unknown chip or write enable,
+- with 2,000 random known lane values and every strobe low, no macro is enabled,
+- a tile write from the handoff with known data writes 104 of 256 bits unknown while the lane fields are unknown, and none once they are 0.
+
+This is pessimism of four-state gate-level simulation, not a fault of a cell model, and it does not change what the netlist computes from known values. It still keeps the netlist from passing from unknown state. An assertion in ``bfec_sc_win_mem`` that the lane fields are known out of reset fails 1,073 times in ``test-top-x-start`` on the RTL of ``202d781``, so the RTL case can show it. Setting the lane fields to zero while their strobe is low, in ``bfec_sc_window``, clears the assertion, the memory netlist then passes the noise-free case above with every control output known, and the 15 window cases, ``test-top-x-start`` and ``test-top-noise-free`` pass. That change is not in ``202d781``, and the window netlist must be built again after it.
+
+Whole netlist
+~~~~~~~~~~~~~
+
+``make gls-top-noise-free`` runs the same noise-free case on the linked netlist. Two attempts were made on the linked netlist of ``cf9b300`` (5.2 million cells):
+
+- From a random two-state start, as in the RTL case, the simulator reached 22.9 GB in 3 min 9 s while compiling, and the run was stopped.
+- In four states from unknown flops and memories it ran in 3 min 37 s and 9.4 GB and failed. Four frames came out in order with none flagged or dropped, but every one of the 956 output beats carried unknown data bits, and one ``tlast`` beat an unknown ``o_rx_tuser``.
+
+That failure has the signature of the block-memory pessimism above. The rule now starts in four states from unknown flops and RAM words, checks the control outputs in every cycle with ``+known_check``, and passes the testbench's own DPI library, which it had left out since the top-level testbench moved its frame exchange into ``dv/tb/bfec_tb.c``.
+
+A third attempt ran on the linked netlist of ``202d781`` with the window top synthesized again from a copy of ``bfec_sc_window.sv`` in which the lane fields are zero while their strobes are low, joined with the unchanged window parts. It passed. Four frames came out in order and matched the model, with the RTL latency of 1,647 cycles, and the eight control outputs were known in all 3,017 cycles out of reset (``make gls-top-noise-free``, 5 min 55 s, 9.6 GB). The window top grew by 128 cells, and its synthesis estimate moved from 179 to 184 ps short of the clock on a path that does not pass through the change. Until that change is in the design, the linked netlist of the committed RTL carries the block-memory failure, as the window's own case above shows.
 
 Not run
 -------
