@@ -552,7 +552,7 @@ Before this run the handoff bench left ``i_llr_valid`` and ``i_llr`` open, and t
      - pass (joined from its parts)
      - not laid out
 
-The routed results of ``bfec_regs``, ``bfec_bch_dec`` and ``bfec_tx`` come from their layouts of ``cf9b300`` or earlier, and that of ``bfec_handoff`` from its layout of ``202d781`` (``make gls-reset-routed-bfec_handoff``, 7 s, 0.6 GB).
+The routed results of ``bfec_bch_dec`` and ``bfec_tx`` come from their layouts of ``cf9b300`` or earlier. Those of ``bfec_regs`` (``make pnr-bfec_regs``) and ``bfec_handoff`` (``make gls-reset-routed-bfec_handoff``, 7 s, 0.6 GB) come from their layouts of ``202d781``.
 
 ``make gls-reset-bfec_top`` runs the same check on the linked netlist (5,493,414 cells), with the eight control outputs of ``bfec_top``: ``o_rx_tvalid``, ``o_rx_tlast``, ``o_rx_tuser``, ``o_tx_tready``, ``o_line_valid``, ``o_pready``, ``o_pslverr`` and ``o_irq``. All 17 checks passed, in 56 s and 7.0 GB.
 
