@@ -52,7 +52,7 @@ block_netlist = $(SYN_BUILD)/$(1)/$(1).v
 # SYNTHESIS
 # $(call gatesyn_run,TOP,FILELISTS,OUT,PARAMETERS,BLACKBOXES)
 gatesyn_run = rm -f $(3)/$(1).v && mkdir -p $(3) && \
-  SYN_TOP='$(1)' SYN_FILELISTS='$(2)' SYN_SDC='$(abspath $(SYN_SDC))' \
+  SYN_TOP='$(1)' SYN_FILELISTS='$(2)' SYN_SDC='$(abspath $(SYN_SDC) $(module_sdc_$(1)))' \
   SYN_LIBS='$(ASAP7_SS_LIBS) $(ASAP7_MACRO_LIBS)' SYN_DONT_USE='$(ASAP7_DONT_USE)' \
   SYN_PARAMS='$(4)' SYN_BLACKBOXES='$(5)' \
   SYN_OUT='$(3)' SYN_THREADS='$(SYN_THREADS)' TMPDIR=/tmp \
@@ -62,7 +62,7 @@ gatesyn_run = rm -f $(3)/$(1).v && mkdir -p $(3) && \
 # A netlist is built again only when its sources, the constraints or the script change, or
 # for a sub-module its settings.
 define block_synth_rule
-$(call block_netlist,$(1)): $(call block_sources,$(1)) $(SYN_SDC) tools/synth.tcl \
+$(call block_netlist,$(1)): $(call block_sources,$(1)) $(SYN_SDC) $(module_sdc_$(1)) tools/synth.tcl \
   $(if $(filter $(1),$(SUB_MODULES)),syn/modules.mk)
 	$$(call gatesyn_run,$(1),$(call block_filelists,$(1)),$(SYN_BUILD)/$(1),$(call block_params,$(1)),)
 
@@ -132,7 +132,7 @@ define pnr_run
 rm -rf $(PNR_BUILD)/$(1)
 mkdir -p $(call pnr_results,$(1))
 cp $(call block_netlist,$(1)) $(call pnr_results,$(1))/1_2_yosys.v
-cp $(SYN_SDC) $(call pnr_results,$(1))/1_2_yosys.sdc
+cat $(SYN_SDC) $(module_sdc_$(1)) > $(call pnr_results,$(1))/1_2_yosys.sdc
 $(call pnr_flow,$(1)) finish > $(PNR_BUILD)/$(1)/flow.log 2>&1
 $(call pnr_flow,$(1)) run RUN_SCRIPT=$(abspath syn/report_corners.tcl) \
   RUN_LOG_NAME_STEM=corners > $(PNR_BUILD)/$(1)/corners.log 2>&1

@@ -47,7 +47,10 @@ read_rtl -top $top -ignore_assertions {*}$options {*}$sources
 set_design_rules -same_polarity
 set_reset_inputs i_rst_n
 
-read_sdc $env(SYN_SDC)
+# A sub-module may add its own port budgets after the common constraints.
+foreach sdc $env(SYN_SDC) {
+  read_sdc $sdc
+}
 
 # SYNTHESIS
 synthesize -stages $out/stages
