@@ -24,3 +24,9 @@ $(foreach part,$(LDPC_PARTS),$(eval module_filelists_$(part) := rtl/common.f rtl
 module_params_bfec_ldpc_layer := LAYER=0
 $(foreach part,$(LDPC_PARTS),$(eval module_layout_$(part) := \
   PLACE_PINS_ARGS='-min_distance 1 -min_distance_in_tracks'))
+
+# PORT BUDGETS BY MODULE
+# Read after the common constraints. Ports that a part shares with its neighbours inside the
+# window get the time they have there, not the budget between units.
+module_sdc_bfec_sc_win_commit := syn/bfec_sc_win_commit.sdc
+module_sdc_bfec_sc_win_dq := syn/bfec_sc_win_dq.sdc
