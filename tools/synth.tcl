@@ -60,7 +60,7 @@ report_results > $out/results.txt
 report_cell_usage -flat > $out/cells.txt
 report_design_area > $out/area.txt
 report_memories > $out/memories.txt
-report_estimate -path_count 4 > $out/estimate.txt
+report_estimate -path_count 40 > $out/estimate.txt
 report_checks -path_count 20 > $out/paths.txt
 report_checks -path_count 200 -format end > $out/endpoints.txt
 report_check_types > $out/check_types.txt
