@@ -53,26 +53,103 @@ module bfec_sc_win_commit
     code_t code;
   } target_t;
 
+  // SATURATING COUNT
+  typedef logic [DQ_DEPTH+1:0] at_least_t;  // bit t set when at least t bits are set
+  typedef at_least_t [NDEC-1:0] at_least_dec_t;
+
+  function automatic at_least_t at_least_merge(input at_least_t a, input at_least_t b);
+    at_least_t sum;
+    sum = '0;
+    for (int i = 0; i <= DQ_DEPTH + 1; i++) begin
+      for (int j = 0; i + j <= DQ_DEPTH + 1; j++) begin
+        if (a[i] && b[j]) sum[i+j] = 1'b1;
+      end
+    end
+    return sum;
+  endfunction
+
+  function automatic at_least_t at_least(input logic [NX-1:0] bits);
+    at_least_t node[NX];
+    for (int k = 0; k < NX; k++) node[k] = {(DQ_DEPTH + 1)'(bits[k]), 1'b1};
+    for (int level = 0; level < $clog2(NX); level++) begin
+      int unsigned width;
+      width = (NX + (1 << level) - 1) >> level;
+      for (int k = 0; 2 * k < width; k++) begin
+        node[k] = 2 * k + 1 < width ? at_least_merge(node[2*k], node[2*k+1]) : node[2*k];
+      end
+    end
+    return node[0];
+  endfunction
+
+  // Counts of decoders 0..d for every d, as a prefix tree.
+  function automatic at_least_dec_t at_least_prefix(input at_least_dec_t step);
+    at_least_dec_t sum;
+    sum = step;
+    for (int level = 0; (1 << level) < NDEC; level++) begin
+      for (int d = 0; d < NDEC; d++) begin
+        if ((d & (1 << level)) != 0) sum[d] = at_least_merge(sum[((d>>level)<<level)-1], sum[d]);
+      end
+    end
+    return sum;
+  endfunction
+
   // STAGE 1: TARGETS
   // The valid bits of the first two stages are reset, so that a decision in the first cycles
-  // after reset never acts on what was in flight before it.
+  // after reset never acts on what was in flight before it. The targets are compared with each
+  // other before the register, which keeps the compares and the fan-out of the code bits out
+  // of the group stage.
+  target_t [NX-1:0] x_nxt;
+  logic [NX-1:0][NX-1:0] same_bank_nxt;
+  logic [NX-1:0][NX-1:0] same_target_nxt;
+
+  always_comb begin
+    for (int l = 0; l < NLANES; l++) begin
+      for (int m = 0; m < LCODES; m++) begin
+        for (int i = 0; i < SC_T; i++) begin
+          x_nxt[SC_T*(LCODES*l+m)+i].valid = i_feed[l][m].cand && 2'(i) < i_feed[l][m].count;
+          x_nxt[SC_T*(LCODES*l+m)+i].slot = i_feed[l][m].pos[i][POS_SIDE_BIT] ?
+              i_slot_tab[i_feed[l][m].ofs+2] : i_slot_tab[i_feed[l][m].ofs];
+          x_nxt[SC_T*(LCODES*l+m)+i].code = i_feed[l][m].pos[i][CODE_W-1:0];
+        end
+      end
+    end
+    same_bank_nxt   = '0;
+    same_target_nxt = '0;
+    for (int k = 0; k < NX; k++) begin
+      for (int k2 = 0; k2 < k; k2++) begin
+        same_bank_nxt[k2][k] = x_nxt[k2].code[BSEL_W-1:0] == x_nxt[k].code[BSEL_W-1:0];
+        same_target_nxt[k2][k] = x_nxt[k2].valid && x_nxt[k].valid && x_nxt[k2].slot == x_nxt[k].slot
+            && x_nxt[k2].code == x_nxt[k].code;
+      end
+    end
+  end
+
   feed_t [NDEC-1:0] p1_feed_r;
   target_t [NX-1:0] p1_x_r;
   logic [NX-1:0] p1_row_part_r;
+  logic [NX-1:0][NBANKS-1:0] p1_x_bank_r;  // valid target, one-hot bank
+  logic [NDEC-1:0][NBANKS-1:0] p1_own_bank_r;  // candidate, one-hot bank of its own delta
+  logic [NX-1:0][NX-1:0] p1_same_bank_r;  // [k2][k] for k2 < k
+  logic [NX-1:0][NX-1:0] p1_same_target_r;  // [k2][k] for k2 < k, both valid
 
   always_ff @(posedge i_clk) begin
+    p1_x_r <= x_nxt;
+    p1_same_bank_r <= same_bank_nxt;
+    p1_same_target_r <= same_target_nxt;
     for (int l = 0; l < NLANES; l++) begin
       for (int m = 0; m < LCODES; m++) begin
         feed_t f;
         f = i_feed[l][m];
         p1_feed_r[LCODES*l+m] <= f;
+        for (int b = 0; b < NBANKS; b++) begin
+          p1_own_bank_r[LCODES*l+m][b] <= f.cand && f.code[BSEL_W-1:0] == BSEL_W'(b);
+        end
         for (int i = 0; i < SC_T; i++) begin
-          logic row_part;
-          row_part = f.pos[i][POS_SIDE_BIT];
-          p1_x_r[SC_T*(LCODES*l+m)+i].valid  <= f.cand && 2'(i) < f.count;
-          p1_x_r[SC_T*(LCODES*l+m)+i].slot   <= row_part ? i_slot_tab[f.ofs+2] : i_slot_tab[f.ofs];
-          p1_x_r[SC_T*(LCODES*l+m)+i].code   <= f.pos[i][CODE_W-1:0];
-          p1_row_part_r[SC_T*(LCODES*l+m)+i] <= row_part;
+          p1_row_part_r[SC_T*(LCODES*l+m)+i] <= f.pos[i][POS_SIDE_BIT];
+          for (int b = 0; b < NBANKS; b++) begin
+            p1_x_bank_r[SC_T*(LCODES*l+m)+i][b] <= f.cand && 2'(i) < f.count
+                && f.pos[i][BSEL_W-1:0] == BSEL_W'(b);
+          end
         end
       end
     end
@@ -83,6 +160,9 @@ module bfec_sc_win_commit
         p1_feed_r[d].vetoed <= 1'b0;
       end
       for (int k = 0; k < NX; k++) p1_x_r[k].valid <= 1'b0;
+      p1_x_bank_r <= '0;
+      p1_own_bank_r <= '0;
+      p1_same_target_r <= '0;
     end
   end
 
@@ -92,41 +172,71 @@ module bfec_sc_win_commit
   // 0..d put into each bank and pre_x the crossing ones; a bank takes at most DQ_CROSS
   // crossing groups a cycle, so one code with all its positions in one bank always fits an
   // empty queue.
+  logic [NX-1:0][NX-1:0] same_bank;
+  logic [NX-1:0][NX-1:0] same_target;  // both valid with one slot and code
   logic [NX-1:0] p2_leader;
-  logic [NX-1:0][CNT3_W-1:0] rank;
+  logic [NBANKS-1:0][NX-1:0] x_bank;
   logic [NBANKS-1:0][NX-1:0] leader_bank;
+  logic [DQ_CROSS-1:0][NX-1:0] leader_rank;  // leader with g leaders of its bank before it
+  logic [DQ_CROSS-1:0][NX-1:0] in_group;  // delta whose target's leader has rank g
   target_t [NBANKS-1:0][DQ_CROSS-1:0] p2_group;
-  logic [NBANKS-1:0][DQ_CROSS-1:0][NX-1:0] p2_member;
   logic [NBANKS-1:0][NLANES-1:0][LCODES-1:0] p2_own_sel;  // code of the lane with its own delta in the bank
   logic [NDEC-1:0][NBANKS-1:0] p2_touch;
-  logic [NDEC-1:0][NBANKS-1:0][CNT3_W-1:0] p2_pre_x;
-  logic [NDEC-1:0][NBANKS-1:0][CNT3_W-1:0] p2_pre_all;
+  logic [NDEC-1:0][NBANKS-1:0][DQ_DEPTH:0] p2_need;  // [r]: touches the bank and needs more than r
+  logic [NDEC-1:0][NBANKS-1:0] p2_over_x;
   syn_t [NDEC-1:0][1:0] p2_h;  // [0] h(512 + r), [1] h(r)
   logic [NDEC-1:0] p2_mark_hit;
 
   always_comb begin
     for (int k = 0; k < NX; k++) begin
+      same_target[k][k] = p1_x_r[k].valid;
+      same_bank[k][k]   = 1'b1;
+      for (int k2 = 0; k2 < k; k2++) begin
+        same_bank[k2][k]   = p1_same_bank_r[k2][k];
+        same_bank[k][k2]   = p1_same_bank_r[k2][k];
+        same_target[k2][k] = p1_same_target_r[k2][k];
+        same_target[k][k2] = p1_same_target_r[k2][k];
+      end
+    end
+
+    for (int k = 0; k < NX; k++) begin
       p2_leader[k] = p1_x_r[k].valid;
       for (int k2 = 0; k2 < k; k2++) begin
-        if (p1_x_r[k2].valid && p1_x_r[k2].slot == p1_x_r[k].slot
-            && p1_x_r[k2].code == p1_x_r[k].code) begin
-          p2_leader[k] = 1'b0;
-        end
+        if (same_target[k2][k]) p2_leader[k] = 1'b0;
+      end
+    end
+
+    for (int b = 0; b < NBANKS; b++) begin
+      for (int k = 0; k < NX; k++) begin
+        x_bank[b][k] = p1_x_bank_r[k][b];
+        leader_bank[b][k] = p2_leader[k] && p1_x_bank_r[k][b];
       end
     end
 
     // Rank of each leader among the leaders of its bank, all in parallel.
     for (int k = 0; k < NX; k++) begin
       logic [NX-1:0] earlier;
+      at_least_t ahead;
       earlier = '0;
       for (int k2 = 0; k2 < k; k2++) begin
-        earlier[k2] = p2_leader[k2] && p1_x_r[k2].code[BSEL_W-1:0] == p1_x_r[k].code[BSEL_W-1:0];
+        earlier[k2] = p2_leader[k2] && same_bank[k2][k];
       end
-      rank[k] = $countones(earlier) > DQ_CROSS ? '1 : CNT3_W'($countones(earlier));
+      ahead = at_least(earlier);
+      for (int g = 0; g < DQ_CROSS; g++) begin
+        leader_rank[g][k] = p2_leader[k] && ahead[g] && !ahead[g+1];
+      end
     end
-    for (int b = 0; b < NBANKS; b++) begin
+
+    // A delta joins group g of its bank when the leader of its target has rank g. Going
+    // through the target compares of the leaders, instead of comparing every delta with the
+    // selected group, keeps the group select off this path. The bank is added where the
+    // member bits are used, a stage later.
+    for (int g = 0; g < DQ_CROSS; g++) begin
       for (int k = 0; k < NX; k++) begin
-        leader_bank[b][k] = p2_leader[k] && p1_x_r[k].code[BSEL_W-1:0] == BSEL_W'(b);
+        in_group[g][k] = 1'b0;
+        for (int j = 0; j <= k; j++) begin
+          if (leader_rank[g][j] && same_target[j][k]) in_group[g][k] = 1'b1;
+        end
       end
     end
 
@@ -134,13 +244,11 @@ module bfec_sc_win_commit
     for (int b = 0; b < NBANKS; b++) begin
       for (int g = 0; g < DQ_CROSS; g++) begin
         for (int k = 0; k < NX; k++) begin
-          if (leader_bank[b][k] && rank[k] == CNT3_W'(g)) p2_group[b][g] = p1_x_r[k];
-        end
-      end
-      for (int g = 0; g < DQ_CROSS; g++) begin
-        for (int k = 0; k < NX; k++) begin
-          p2_member[b][g][k] = p2_group[b][g].valid && p1_x_r[k].valid
-              && p1_x_r[k].slot == p2_group[b][g].slot && p1_x_r[k].code == p2_group[b][g].code;
+          if (leader_bank[b][k] && leader_rank[g][k]) begin
+            p2_group[b][g].valid |= 1'b1;
+            p2_group[b][g].slot |= p1_x_r[k].slot;
+            p2_group[b][g].code |= p1_x_r[k].code;
+          end
         end
       end
     end
@@ -148,32 +256,31 @@ module bfec_sc_win_commit
     for (int b = 0; b < NBANKS; b++) begin
       for (int l = 0; l < NLANES; l++) begin
         for (int m = 0; m < LCODES; m++) begin
-          p2_own_sel[b][l][m] = p1_feed_r[LCODES*l+m].cand
-              && p1_feed_r[LCODES*l+m].code[BSEL_W-1:0] == BSEL_W'(b);
+          p2_own_sel[b][l][m] = p1_own_bank_r[LCODES*l+m][b];
         end
       end
     end
 
-    // Room needed by codes 0..d, as parallel counts over the deltas of those codes.
+    // Room needed by codes 0..d: each code's crossing leaders and own delta in the bank,
+    // summed over the codes by the prefix tree.
     for (int b = 0; b < NBANKS; b++) begin
+      at_least_dec_t pre_x;
+      at_least_dec_t pre_all;
       for (int d = 0; d < NDEC; d++) begin
-        logic [  NX-1:0] upto;
-        logic [NDEC-1:0] own_upto;
-        upto = '0;
-        own_upto = '0;
-        for (int k = 0; k < SC_T * (d + 1); k++) upto[k] = leader_bank[b][k];
-        for (int d2 = 0; d2 <= d; d2++) begin
-          own_upto[d2] = p1_feed_r[d2].cand && p1_feed_r[d2].code[BSEL_W-1:0] == BSEL_W'(b);
-        end
-        p2_pre_x[d][b] = $countones(upto) > DQ_CROSS ? '1 : CNT3_W'($countones(upto));
-        p2_pre_all[d][b] = $countones(upto) + $countones(own_upto) > DQ_DEPTH ? '1 :
-            CNT3_W'($countones(upto) + $countones(own_upto));
-        p2_touch[d][b] = own_upto[d];
+        pre_x[d] = at_least_t'(1);
         for (int i = 0; i < SC_T; i++) begin
-          if (p1_x_r[SC_T*d+i].valid && p1_x_r[SC_T*d+i].code[BSEL_W-1:0] == BSEL_W'(b)) begin
-            p2_touch[d][b] = 1'b1;
-          end
+          pre_x[d] = at_least_merge(pre_x[d], {(DQ_DEPTH + 1)'(leader_bank[b][SC_T*d+i]), 1'b1});
         end
+        pre_all[d] = at_least_merge(pre_x[d], {(DQ_DEPTH + 1)'(p1_own_bank_r[d][b]), 1'b1});
+        p2_touch[d][b] = p1_own_bank_r[d][b] || x_bank[b][SC_T*d+:SC_T] != '0;
+      end
+      pre_x   = at_least_prefix(pre_x);
+      pre_all = at_least_prefix(pre_all);
+
+      // The decision compares the need with the room as a thermometer, one bit per room value.
+      for (int d = 0; d < NDEC; d++) begin
+        for (int r = 0; r <= DQ_DEPTH; r++) p2_need[d][b][r] = p2_touch[d][b] && pre_all[d][r+1];
+        p2_over_x[d][b] = p2_touch[d][b] && pre_x[d][DQ_CROSS+1];
       end
     end
 
@@ -196,24 +303,34 @@ module bfec_sc_win_commit
   target_t [NX-1:0] p2_x_r;
   syn_t [NX-1:0] p2_value_r;
   target_t [NBANKS-1:0][DQ_CROSS-1:0] p2_group_r;
-  logic [NBANKS-1:0][DQ_CROSS-1:0][NX-1:0] p2_member_r;
+  logic [DQ_CROSS-1:0][NX-1:0] p2_in_group_r;
+  logic [NX-1:0][NBANKS-1:0] p2_x_bank_r;
   logic [NBANKS-1:0][NLANES-1:0][LCODES-1:0] p2_own_sel_r;
-  logic [NDEC-1:0][NBANKS-1:0] p2_touch_r;
-  logic [NDEC-1:0][NBANKS-1:0][CNT3_W-1:0] p2_pre_x_r;
-  logic [NDEC-1:0][NBANKS-1:0][CNT3_W-1:0] p2_pre_all_r;
+  logic [NDEC-1:0][NBANKS-1:0][DQ_DEPTH:0] p2_need_r;
+  logic [NDEC-1:0][NBANKS-1:0] p2_over_x_r;
   logic [NDEC-1:0] p2_stale_r;
+  logic [NDEC-1:0][NX-1:0] p2_mark_code_r;  // [d][k]: code of d is the target of the next mark k
+  logic [NDEC-1:0][NX-1:0] p2_cross_code_r;  // [d][k]: code of d is the target of delta k
 
   always_ff @(posedge i_clk) begin
     p2_feed_r <= p1_feed_r;
     p2_x_r <= p1_x_r;
     p2_group_r <= p2_group;
-    p2_member_r <= p2_member;
+    p2_in_group_r <= in_group;
+    p2_x_bank_r <= p1_x_bank_r;
     p2_own_sel_r <= p2_own_sel;
-    p2_touch_r <= p2_touch;
-    p2_pre_x_r <= p2_pre_x;
-    p2_pre_all_r <= p2_pre_all;
+    p2_need_r <= p2_need;
+    p2_over_x_r <= p2_over_x;
     for (int k = 0; k < NX; k++) p2_value_r[k] <= p2_h[k/SC_T][p1_row_part_r[k]];
     for (int d = 0; d < NDEC; d++) p2_stale_r[d] <= i_query_bit[d] || p2_mark_hit[d];
+    // The code halves of the decision's compares only move from one register to the next, so
+    // they are made a cycle early. The slot halves use the slot table of the decision cycle.
+    for (int d = 0; d < NDEC; d++) begin
+      for (int k = 0; k < NX; k++) begin
+        p2_mark_code_r[d][k]  <= p2_x_r[k].code == p1_feed_r[d].code;
+        p2_cross_code_r[d][k] <= p1_x_r[k].code == p1_feed_r[d].code;
+      end
+    end
     if (!i_rst_n) begin
       for (int d = 0; d < NDEC; d++) begin
         p2_feed_r[d].valid  <= 1'b0;
@@ -227,83 +344,133 @@ module bfec_sc_win_commit
   // STAGE 3: DECISION
   // Room in a bank is what is left when this decision's inputs merge, two cycles from now. The
   // queue loses its head at the end of each of these cycles if it has one, and the inputs of
-  // the last two decisions merge first, each counted as a new entry.
-  logic [NBANKS-1:0][CNT3_W-1:0] room;
-  logic [NBANKS-1:0][CNT3_W-1:0] adding;  // queue inputs this decision makes per bank
+  // the last two decisions merge first, each counted as a new entry. The room is worked out
+  // for every count a queue can start the cycle with, and the step with the inputs of decision
+  // c - 2 is taken a cycle ahead, so the count, which comes late from the queues, only picks
+  // one of the ready answers.
+  logic [NBANKS-1:0][NLANES+DQ_CROSS-1:0] used;  // queue inputs this decision makes per bank
   logic [NBANKS-1:0][CNT3_W-1:0] adding_r;
-  logic [NBANKS-1:0][CNT3_W-1:0] adding_2_r;
+  logic [NBANKS-1:0][DQ_DEPTH:0][CNT3_W-1:0] ahead_nxt;  // [n]: held by the next merge, less its head
+  logic [NBANKS-1:0][DQ_DEPTH:0][CNT3_W-1:0] ahead_r;
+  logic [NBANKS-1:0][DQ_DEPTH:0] count_is;
+  logic [NDEC-1:0][NBANKS-1:0][DQ_DEPTH:0] over_room;  // [n]: bank too full when it holds n
+  logic [NDEC-1:0][NDEC-1:0] cross_hit;  // [d][d2]: a crossing delta of d2 targets the code of d
+  logic [NX-1:0][PASS_SETS-1:0] mark_set;  // [k][o]: mark k lies in the slot of set j-3+o
+  logic [NX-1:0][PASS_SETS-1:0] x_set;
   logic [NDEC-1:0] refused;
+  logic [NDEC-1:0] stale_own;
   logic [NDEC-1:0] stale;
+  logic [NDEC-1:0] commit_first;
   logic [NDEC-1:0] commit;
   logic [NX-1:0] x_commit;
 
   always_comb begin
     for (int b = 0; b < NBANKS; b++) begin
-      logic [CNT3_W+1:0] held;
-      held = (CNT3_W + 2)'(i_dq_count[b]);
-      held = (held == '0 ? held : held - 1'b1) + (CNT3_W + 2)'(adding_2_r[b]);
-      held = (held == '0 ? held : held - 1'b1) + (CNT3_W + 2)'(adding_r[b]);
-      held = held == '0 ? held : held - 1'b1;
-      room[b] = held >= (CNT3_W + 2)'(DQ_DEPTH) ? '0 : CNT3_W'((CNT3_W + 2)'(DQ_DEPTH) - held);
+      for (int n = 0; n <= DQ_DEPTH; n++) begin
+        logic [  CNT3_W+1:0] held;
+        logic [DQ_DEPTH+1:0] reach;  // [t]: at least t entries held ahead or added
+        held = (CNT3_W + 2)'(n);
+        held = (held == '0 ? held : held - 1'b1) + (CNT3_W + 2)'(adding_r[b]);
+        held = held == '0 ? held : held - 1'b1;
+        ahead_nxt[b][n] = CNT3_W'(held);
+
+        // With s the entries held ahead plus the inputs of c - 1, the room is at least k when
+        // s <= DQ_DEPTH + 1 - k, so the room is compared with the need as thermometers.
+        for (int t = 0; t <= DQ_DEPTH + 1; t++) begin
+          reach[t] = 1'b0;
+          for (int v = 0; v < 2 ** CNT3_W; v++) begin
+            if (ahead_r[b][n] == CNT3_W'(v) && (t <= v || adding_r[b] >= CNT3_W'(t - v))) begin
+              reach[t] = 1'b1;
+            end
+          end
+        end
+        for (int d = 0; d < NDEC; d++) begin
+          over_room[d][b][n] = 1'b0;
+          for (int r = 0; r <= DQ_DEPTH; r++) begin
+            if (p2_need_r[d][b][r] && reach[DQ_DEPTH+1-r]) over_room[d][b][n] = 1'b1;
+          end
+        end
+      end
+      for (int n = 0; n <= DQ_DEPTH; n++) begin
+        count_is[b][n] = n == DQ_DEPTH ? i_dq_count[b] >= DQ_CNT_W'(n) : i_dq_count[b] == DQ_CNT_W'(n);
+      end
+    end
+
+    // The slots of the marks and of this decision's targets are compared with every set of the
+    // pass, so the set offset of a code only selects a result and never drives a slot mux.
+    for (int k = 0; k < NX; k++) begin
+      for (int o = 0; o < PASS_SETS; o++) begin
+        mark_set[k][o] = o_mark[k].slot == i_slot_tab[o+1];
+        x_set[k][o] = p2_x_r[k].slot == i_slot_tab[o+1];
+      end
     end
 
     for (int d = 0; d < NDEC; d++) begin
       refused[d] = 1'b0;
       for (int b = 0; b < NBANKS; b++) begin
-        if (p2_touch_r[d][b] && (p2_pre_all_r[d][b] > room[b]
-            || p2_pre_x_r[d][b] > CNT3_W'(DQ_CROSS))) begin
+        if (p2_over_x_r[d][b] || (count_is[b] & over_room[d][b]) != '0) begin
           refused[d] = p2_feed_r[d].cand;
         end
       end
-      stale[d] = p2_feed_r[d].valid && p2_stale_r[d];
+      stale_own[d] = p2_feed_r[d].valid && p2_stale_r[d];
       for (int k = 0; k < NX; k++) begin
-        if (o_mark[k].valid && o_mark[k].slot == i_slot_tab[p2_feed_r[d].ofs+1]
-            && o_mark[k].code == p2_feed_r[d].code) begin
-          stale[d] = p2_feed_r[d].valid;
+        if (o_mark[k].valid && mark_set[k][p2_feed_r[d].ofs] && p2_mark_code_r[d][k]) begin
+          stale_own[d] = p2_feed_r[d].valid;
+        end
+      end
+      for (int d2 = 0; d2 < NDEC; d2++) begin
+        cross_hit[d][d2] = 1'b0;
+        for (int i = 0; i < SC_T; i++) begin
+          if (p2_x_r[SC_T*d2+i].valid && x_set[SC_T*d2+i][p2_feed_r[d].ofs]
+              && p2_cross_code_r[d][SC_T*d2+i]) begin
+            cross_hit[d][d2] = 1'b1;
+          end
         end
       end
     end
 
     // First-half commits come first; their deltas stale second-half codes of the same cycle.
     for (int d = 0; d < NDEC; d++) begin
-      commit[d] = !p2_feed_r[d].half && p2_feed_r[d].cand && !stale[d] && !refused[d];
+      commit_first[d] = !p2_feed_r[d].half && p2_feed_r[d].cand && !stale_own[d] && !refused[d];
     end
     for (int d = 0; d < NDEC; d++) begin
-      if (p2_feed_r[d].half) begin
-        for (int k = 0; k < NX; k++) begin
-          if (commit[k/SC_T] && p2_x_r[k].valid
-              && p2_x_r[k].slot == i_slot_tab[p2_feed_r[d].ofs+1]
-              && p2_x_r[k].code == p2_feed_r[d].code) begin
-            stale[d] = p2_feed_r[d].valid;
-          end
-        end
-      end
-    end
-    for (int d = 0; d < NDEC; d++) begin
-      if (p2_feed_r[d].half) commit[d] = p2_feed_r[d].cand && !stale[d] && !refused[d];
+      stale[d] = stale_own[d]
+          || (p2_feed_r[d].valid && p2_feed_r[d].half && (cross_hit[d] & commit_first) != '0);
+      commit[d] = p2_feed_r[d].cand && !stale[d] && !refused[d];
     end
 
     for (int k = 0; k < NX; k++) x_commit[k] = p2_x_r[k].valid && commit[k/SC_T];
   end
 
-  // Inputs that these decisions add to each bank, before merging.
+  // Inputs that these decisions add to each bank, before merging. Member bits are only set for
+  // valid deltas, so a group is used when a decoder with a member commits.
   always_comb begin
     for (int b = 0; b < NBANKS; b++) begin
-      logic [NLANES+DQ_CROSS-1:0] input_used;
       for (int l = 0; l < NLANES; l++)
-      input_used[l] = |(p2_own_sel_r[b][l] & commit[LCODES*l+:LCODES]);
-      for (int g = 0; g < DQ_CROSS; g++) input_used[NLANES+g] = |(p2_member_r[b][g] & x_commit);
-      adding[b] = CNT3_W'($countones(input_used));
+      used[b][l] = |(p2_own_sel_r[b][l] & commit[LCODES*l+:LCODES]);
+      for (int g = 0; g < DQ_CROSS; g++) begin
+        logic [NDEC-1:0] member_dec;
+        for (int d = 0; d < NDEC; d++) begin
+          member_dec[d] = 1'b0;
+          for (int i = 0; i < SC_T; i++) begin
+            member_dec[d] |= p2_x_bank_r[SC_T*d+i][b] && p2_in_group_r[g][SC_T*d+i];
+          end
+        end
+        used[b][NLANES+g] = |(member_dec & commit);
+      end
     end
   end
 
+  // After reset no inputs are in flight, so a queue keeps its count less the head.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      adding_r   <= '0;
-      adding_2_r <= '0;
+      adding_r <= '0;
+      for (int b = 0; b < NBANKS; b++) begin
+        for (int n = 0; n <= DQ_DEPTH; n++) ahead_r[b][n] <= CNT3_W'(n < 2 ? 0 : n - 2);
+      end
     end else begin
-      adding_r   <= adding;
-      adding_2_r <= adding_r;
+      for (int b = 0; b < NBANKS; b++) adding_r[b] <= CNT3_W'($countones(used[b]));
+      ahead_r <= ahead_nxt;
     end
   end
 
@@ -317,10 +484,17 @@ module bfec_sc_win_commit
   end
 
   // EVENTS
+  // A committing decode flips every position it found, so the flips are summed from the
+  // position counts, ten small words, rather than counted over all crossing deltas.
   logic [NDEC-1:0] vetoed;
+  logic [$bits(o_ev_flips)-1:0] flips;
 
   always_comb begin
-    for (int d = 0; d < NDEC; d++) vetoed[d] = p2_feed_r[d].valid && p2_feed_r[d].vetoed;
+    flips = '0;
+    for (int d = 0; d < NDEC; d++) begin
+      vetoed[d] = p2_feed_r[d].valid && p2_feed_r[d].vetoed;
+      if (commit[d]) flips += $bits(flips)'(p2_feed_r[d].count);
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -330,7 +504,7 @@ module bfec_sc_win_commit
       o_ev_stale <= '0;
       o_ev_refused <= '0;
     end else begin
-      o_ev_flips <= $bits(o_ev_flips)'($countones(x_commit));
+      o_ev_flips <= flips;
       o_ev_stale <= $bits(o_ev_stale)'($countones(stale));
       o_ev_veto <= $bits(o_ev_veto)'($countones(vetoed & ~stale));
       o_ev_refused <= $bits(o_ev_refused)'($countones(refused & ~stale));
@@ -340,7 +514,8 @@ module bfec_sc_win_commit
   // STAGE 4: QUEUE INPUTS AND MARKS
   // Everything a queue input needs except the commit bits is registered here, so the inputs
   // of the next cycle are one AND-OR or XOR level of the commit bits deep.
-  logic [NBANKS-1:0][DQ_CROSS-1:0][NX-1:0] u_member_r;
+  logic [DQ_CROSS-1:0][NX-1:0] u_in_group_r;
+  logic [NX-1:0][NBANKS-1:0] u_x_bank_r;
   target_t [NBANKS-1:0][DQ_CROSS-1:0] u_group_r;
   logic [NX-1:0] u_x_commit_r;
   syn_t [NX-1:0] u_value_r;
@@ -360,7 +535,8 @@ module bfec_sc_win_commit
   end
 
   always_ff @(posedge i_clk) begin
-    u_member_r <= p2_member_r;
+    u_in_group_r <= p2_in_group_r;
+    u_x_bank_r <= p2_x_bank_r;
     u_group_r <= p2_group_r;
     u_value_r <= p2_value_r;
     u_own_sel_r <= p2_own_sel_r;
@@ -391,7 +567,7 @@ module bfec_sc_win_commit
         o_push[b][NLANES+g].slot  = u_group_r[b][g].slot;
         o_push[b][NLANES+g].entry = ENTRY_W'(u_group_r[b][g].code >> BSEL_W);
         for (int k = 0; k < NX; k++) begin
-          if (u_member_r[b][g][k] && u_x_commit_r[k]) begin
+          if (u_x_bank_r[k][b] && u_in_group_r[g][k] && u_x_commit_r[k]) begin
             o_push[b][NLANES+g].valid = 1'b1;
             o_push[b][NLANES+g].value ^= u_value_r[k];
           end
@@ -409,7 +585,7 @@ module bfec_sc_win_commit
     for (int k = 0; k < NX; k++) begin
       x_landed[k] = 1'b0;
       for (int g = 0; g < DQ_CROSS; g++) begin
-        if (p2_member_r[p2_x_r[k].code[BSEL_W-1:0]][g][k]) x_landed[k] = 1'b1;
+        if (p2_x_bank_r[k][p2_x_r[k].code[BSEL_W-1:0]] && p2_in_group_r[g][k]) x_landed[k] = 1'b1;
       end
     end
   end

@@ -35,11 +35,21 @@ module bfec_sc_win_dq
   // INPUT STAGE
   // The queue inputs of a decision are registered before they merge, which takes the commit
   // stages' XOR trees and the merge into separate cycles. The commit stages count these
-  // entries when they work out the room of a bank.
+  // entries when they work out the room of a bank. The inputs are also compared with each other
+  // here, where they arrive with time to spare.
   dq_entry_t [NBANKS-1:0][INPUTS-1:0] in_r;
+  logic [NBANKS-1:0][INPUTS-1:0][INPUTS-1:0] same_r;  // [i][i2]: input i2 < i has the target of input i
 
   always_ff @(posedge i_clk) begin
     in_r <= i_push;
+    for (int b = 0; b < NBANKS; b++) begin
+      for (int i = 0; i < INPUTS; i++) begin
+        for (int i2 = 0; i2 < INPUTS; i2++) begin
+          same_r[b][i][i2] <= i2 < i && i_push[b][i].valid && i_push[b][i2].valid
+              && i_push[b][i].slot == i_push[b][i2].slot && i_push[b][i].entry == i_push[b][i2].entry;
+        end
+      end
+    end
     if (!i_rst_n) begin
       for (int b = 0; b < NBANKS; b++) begin
         for (int i = 0; i < INPUTS; i++) in_r[b][i].valid <= 1'b0;
@@ -48,26 +58,24 @@ module bfec_sc_win_dq
   end
 
   // POP AND MERGE
-  // The head leaves, then every input is compared at once with the entries left and with the
-  // earlier inputs. An input that hits an entry XORs into it. The first input of a target that
-  // hits none takes the next free entry, found by counting the new inputs before it, and
-  // carries the later inputs of its target with it. The result is that of taking the inputs
-  // one after another.
-  localparam int unsigned POS_W = $clog2(DEPTH + INPUTS + 1);
-
+  // The head leaves, then every input is compared at once with the entries left. An input that
+  // hits an entry XORs into it. The first input of a target that hits none takes the next free
+  // entry and carries the later inputs of its target with it. The result is that of taking the
+  // inputs one after another.
   always_comb begin
     for (int b = 0; b < NBANKS; b++) begin
       dq_entry_t [DEPTH-1:0] kept;
+      logic [CNT_W-1:0] used;
       logic [INPUTS-1:0][DEPTH-1:0] hit;
-      logic [INPUTS-1:0][INPUTS-1:0] same;  // [i][i2]: input i2 < i has the target of input i
       logic [INPUTS-1:0] fresh;
-      logic [INPUTS-1:0][POS_W-1:0] pos;
-      logic [POS_W-1:0] used;
+      syn_t [INPUTS-1:0] merged;  // input value with those of its later duplicates
+      logic [DEPTH:0] fill;  // [t]: at least t entries taken ahead of the input
+      logic [INPUTS-1:0][DEPTH-1:0] take;  // [i][d]: input i starts entry d
 
       o_wr[b] = q_r[b][0];
       for (int d = 0; d < DEPTH; d++) kept[d] = (d + 1 < DEPTH) ? q_r[b][d+1] : '0;
       used = '0;
-      for (int d = 0; d < DEPTH; d++) used += POS_W'(kept[d].valid);
+      for (int d = 0; d < DEPTH; d++) used += CNT_W'(kept[d].valid);
 
       // COMPARE
       for (int i = 0; i < INPUTS; i++) begin
@@ -75,38 +83,42 @@ module bfec_sc_win_dq
           hit[i][d] = in_r[b][i].valid && kept[d].valid && in_r[b][i].slot == kept[d].slot
               && in_r[b][i].entry == kept[d].entry;
         end
-        for (int i2 = 0; i2 < INPUTS; i2++) begin
-          same[i][i2] = i2 < i && in_r[b][i].valid && in_r[b][i2].valid
-              && in_r[b][i].slot == in_r[b][i2].slot && in_r[b][i].entry == in_r[b][i2].entry;
+        fresh[i]  = in_r[b][i].valid && hit[i] == '0 && same_r[b][i] == '0;
+        merged[i] = in_r[b][i].value;
+        for (int i2 = i + 1; i2 < INPUTS; i2++) begin
+          if (same_r[b][i2][i]) merged[i] ^= in_r[b][i2].value;
         end
-        fresh[i] = in_r[b][i].valid && hit[i] == '0 && same[i] == '0;
       end
 
-      // FREE ENTRIES BY PREFIX COUNT
-      for (int i = 0; i < INPUTS; i++) begin
-        pos[i] = used;
-        for (int i2 = 0; i2 < i; i2++) pos[i] += POS_W'(fresh[i2]);
-      end
-
+      // FREE ENTRIES
+      // The fill level is a thermometer, so each fresh input only shifts it and the entry it
+      // takes is one AND of two neighbouring bits.
+      for (int t = 0; t <= DEPTH; t++) fill[t] = used >= CNT_W'(t);
       overflow[b] = 1'b0;
       for (int i = 0; i < INPUTS; i++) begin
-        if (fresh[i] && pos[i] >= POS_W'(DEPTH)) overflow[b] = 1'b1;
+        if (fresh[i] && fill[DEPTH]) overflow[b] = 1'b1;
+        for (int d = 0; d < DEPTH; d++) take[i][d] = fresh[i] && fill[d] && !fill[d+1];
+        if (fresh[i]) fill = {fill[DEPTH-1:0], 1'b1};
       end
 
       // ENTRIES
+      // At most one input takes an entry, so the new entry is an AND-OR of the inputs.
       for (int d = 0; d < DEPTH; d++) begin
+        dq_entry_t started;
+        started = '0;
+        for (int i = 0; i < INPUTS; i++) begin
+          if (take[i][d]) begin
+            started.valid = 1'b1;
+            started.slot |= in_r[b][i].slot;
+            started.entry |= in_r[b][i].entry;
+            started.value |= merged[i];
+          end
+        end
         q_nxt[b][d] = kept[d];
         for (int i = 0; i < INPUTS; i++) begin
           if (hit[i][d]) q_nxt[b][d].value ^= in_r[b][i].value;
         end
-        for (int i = 0; i < INPUTS; i++) begin
-          if (fresh[i] && pos[i] == POS_W'(d)) begin
-            q_nxt[b][d] = in_r[b][i];
-            for (int i2 = i + 1; i2 < INPUTS; i2++) begin
-              if (same[i2][i]) q_nxt[b][d].value ^= in_r[b][i2].value;
-            end
-          end
-        end
+        if (started.valid) q_nxt[b][d] = started;
       end
     end
   end
@@ -148,20 +160,30 @@ module bfec_sc_win_dq
   end
 
   // QUEUED-DELTA QUERY
+  // The query takes its bank by AND-OR with a one-hot decode of the code, so no code bit drives
+  // the selects of a wide multiplexer.
   always_comb begin
     for (int k = 0; k < QUERIES; k++) begin
-      logic [BSEL_W-1:0] b;
-      b = BSEL_W'(i_query_code[k]);
+      dq_entry_t [ DEPTH-1:0] queued;
+      dq_entry_t [INPUTS-1:0] staged;
+      queued = '0;
+      staged = '0;
+      for (int b = 0; b < NBANKS; b++) begin
+        if (NBANKS == 1 || BSEL_W'(i_query_code[k]) == BSEL_W'(b)) begin
+          queued |= q_r[b];
+          staged |= in_r[b];
+        end
+      end
       o_query_hit[k] = 1'b0;
       for (int d = 0; d < DEPTH; d++) begin
-        if (i_query_valid[k] && q_r[b][d].valid && q_r[b][d].slot == i_query_slot[k]
-            && q_r[b][d].entry == ENTRY_W'(i_query_code[k] >> BSEL_W)) begin
+        if (i_query_valid[k] && queued[d].valid && queued[d].slot == i_query_slot[k]
+            && queued[d].entry == ENTRY_W'(i_query_code[k] >> BSEL_W)) begin
           o_query_hit[k] = 1'b1;
         end
       end
       for (int i = 0; i < INPUTS; i++) begin
-        if (i_query_valid[k] && in_r[b][i].valid && in_r[b][i].slot == i_query_slot[k]
-            && in_r[b][i].entry == ENTRY_W'(i_query_code[k] >> BSEL_W)) begin
+        if (i_query_valid[k] && staged[i].valid && staged[i].slot == i_query_slot[k]
+            && staged[i].entry == ENTRY_W'(i_query_code[k] >> BSEL_W)) begin
           o_query_hit[k] = 1'b1;
         end
       end

@@ -6,4 +6,4 @@ The rows of `mutants.tsv` are deliberate test bugs: one-line faults in the RTL, 
 
 `make mutants` runs the rows of the units listed in `enabled.txt` (a unit joins once its own tests pass) and fails when a mutant survives, does not build or has lost its line, unless `waived.txt` lists it with a reason. A kill is a failing test: an assertion, a checker mismatch or the testbench's cycle watchdog. A build error or a wall-clock time-out is never a kill.
 
-A row's line number follows its line when code above it moves. Three window rows follow a statement that the parallel delta-queue merge rewrote in place rather than removed, with the same operator applied to the new text: M11 (the pass-end test, now a next-state assignment), M12 (the queue count taken into the room, now counted at the merge) and M19 (the pushed syndrome value, now merged with OR). Each is killed by the test in its row.
+A row's line number follows its line when code above it moves. Three window rows follow a statement that the parallel delta-queue merge rewrote in place rather than removed, with the same operator applied to the new text: M11 (the pass-end test, now a next-state assignment), M12 (the queue count taken into the room, now counted at the merge) and M19 (the pushed syndrome value, now merged with OR). Each is killed by the test in its row. A later rewrite of the commit stages moved two rows again in the same way: M07 follows the count of distinct targets and own deltas, now a saturating sum of thermometers, with the operator on the index sum in `at_least_merge`, and M12 follows the queue count taken into the room, now the count that each of the five room answers assumes.
