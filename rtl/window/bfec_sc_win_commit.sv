@@ -349,9 +349,9 @@ module bfec_sc_win_commit
   // c - 2 is taken a cycle ahead, so the count, which comes late from the queues, only picks
   // one of the ready answers.
   logic [NBANKS-1:0][NLANES+DQ_CROSS-1:0] used;  // queue inputs this decision makes per bank
-  logic [NBANKS-1:0][CNT3_W-1:0] adding_r;
-  logic [NBANKS-1:0][DQ_DEPTH:0][CNT3_W-1:0] ahead_nxt;  // [n]: held by the next merge, less its head
-  logic [NBANKS-1:0][DQ_DEPTH:0][CNT3_W-1:0] ahead_r;
+  logic [NBANKS-1:0][NLANES+DQ_CROSS:0] adding_r;  // one-hot count of the inputs of c - 1
+  logic [NBANKS-1:0][DQ_DEPTH:0][DQ_DEPTH+1:1] ahead_nxt;  // [n][t]: the next merge leaves t or more
+  logic [NBANKS-1:0][DQ_DEPTH:0][DQ_DEPTH+1:1] ahead_r;
   logic [NBANKS-1:0][DQ_DEPTH:0] count_is;
   logic [NDEC-1:0][NBANKS-1:0][DQ_DEPTH:0] over_room;  // [n]: bank too full when it holds n
   logic [NDEC-1:0][NDEC-1:0] cross_hit;  // [d][d2]: a crossing delta of d2 targets the code of d
@@ -368,20 +368,21 @@ module bfec_sc_win_commit
     for (int b = 0; b < NBANKS; b++) begin
       for (int n = 0; n <= DQ_DEPTH; n++) begin
         logic [  CNT3_W+1:0] held;
-        logic [DQ_DEPTH+1:0] reach;  // [t]: at least t entries held ahead or added
+        logic [DQ_DEPTH+1:1] reach;  // [t]: at least t entries held ahead or added
         held = (CNT3_W + 2)'(n);
-        held = (held == '0 ? held : held - 1'b1) + (CNT3_W + 2)'(adding_r[b]);
+        for (int a = 0; a <= NLANES + DQ_CROSS; a++) begin
+          if (adding_r[b][a]) held = (held == '0 ? held : held - 1'b1) + (CNT3_W + 2)'(a);
+        end
         held = held == '0 ? held : held - 1'b1;
-        ahead_nxt[b][n] = CNT3_W'(held);
+        for (int t = 1; t <= DQ_DEPTH + 1; t++) ahead_nxt[b][n][t] = held >= (CNT3_W + 2)'(t);
 
         // With s the entries held ahead plus the inputs of c - 1, the room is at least k when
-        // s <= DQ_DEPTH + 1 - k, so the room is compared with the need as thermometers.
-        for (int t = 0; t <= DQ_DEPTH + 1; t++) begin
+        // s <= DQ_DEPTH + 1 - k, so the room is compared with the need as thermometers, and
+        // the one-hot count of c - 1 only picks a shifted copy of the entries held ahead.
+        for (int t = 1; t <= DQ_DEPTH + 1; t++) begin
           reach[t] = 1'b0;
-          for (int v = 0; v < 2 ** CNT3_W; v++) begin
-            if (ahead_r[b][n] == CNT3_W'(v) && (t <= v || adding_r[b] >= CNT3_W'(t - v))) begin
-              reach[t] = 1'b1;
-            end
+          for (int a = 0; a <= NLANES + DQ_CROSS; a++) begin
+            if (adding_r[b][a] && (t <= a || ahead_r[b][n][t-a])) reach[t] = 1'b1;
           end
         end
         for (int d = 0; d < NDEC; d++) begin
@@ -464,12 +465,16 @@ module bfec_sc_win_commit
   // After reset no inputs are in flight, so a queue keeps its count less the head.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      adding_r <= '0;
       for (int b = 0; b < NBANKS; b++) begin
-        for (int n = 0; n <= DQ_DEPTH; n++) ahead_r[b][n] <= CNT3_W'(n < 2 ? 0 : n - 2);
+        adding_r[b] <= (NLANES + DQ_CROSS + 1)'(1);
+        for (int n = 0; n <= DQ_DEPTH; n++) begin
+          for (int t = 1; t <= DQ_DEPTH + 1; t++) ahead_r[b][n][t] <= n - 2 >= t;
+        end
       end
     end else begin
-      for (int b = 0; b < NBANKS; b++) adding_r[b] <= CNT3_W'($countones(used[b]));
+      for (int b = 0; b < NBANKS; b++) begin
+        for (int a = 0; a <= NLANES + DQ_CROSS; a++) adding_r[b][a] <= $countones(used[b]) == a;
+      end
       ahead_r <= ahead_nxt;
     end
   end
