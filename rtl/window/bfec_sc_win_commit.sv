@@ -386,8 +386,9 @@ module bfec_sc_win_commit
           end
         end
         for (int d = 0; d < NDEC; d++) begin
-          over_room[d][b][n] = 1'b0;
-          for (int r = 0; r <= DQ_DEPTH; r++) begin
+          // The room never exceeds DQ_DEPTH, so a need above it is refused whatever is held.
+          over_room[d][b][n] = p2_need_r[d][b][DQ_DEPTH];
+          for (int r = 0; r < DQ_DEPTH; r++) begin
             if (p2_need_r[d][b][r] && reach[DQ_DEPTH+1-r]) over_room[d][b][n] = 1'b1;
           end
         end
