@@ -92,7 +92,7 @@ For even ``j`` the first half decodes sets ``j-2`` and ``j`` and the second ``j-
 
 Stripe ``q`` of a lane is stream codes ``16q .. 16q+15``. It is stripe ``q mod 32`` of its set, or a replayed stripe for ``q >= 64``. Its last code issues at ``e(q) = 3q + 3 + floor(q/5)``.
 
-The issue of each decoder is a register. The schedule computes it one cycle ahead from the pass state it will have in the issue cycle (start, ``τ``, parity, valid sets, replay list), so the store's read address starts at a flop and the issue cycles stay as above. The one input taken a cycle early is the stale map of the retiring set, which decides the valid bit of a replayed code. A replayed code therefore issues only if it was marked stale by the end of the cycle before its issue. This changes nothing in practice, because no delta reaches set ``j-3`` after ``τ = 128`` (see Replays), and the list itself is taken at ``τ = 190``.
+The issue of each decoder is a register. The schedule computes it one cycle ahead from the pass state it will have in the issue cycle (start, ``τ``, parity, valid sets, replay list), so the store's read address starts at a flop and the issue cycles stay as above. The one input taken a cycle early is the stale map of the retiring set, which decides the valid bit of a replayed code. A replayed code therefore issues only if it was marked stale by the end of the cycle before its issue. This changes nothing in practice, because no delta reaches set ``j-3`` after ``τ = 129`` (see Replays), and the list itself is taken at ``τ = 190``.
 
 Pipeline timing
 ~~~~~~~~~~~~~~~
@@ -144,15 +144,18 @@ The own delta is the syndrome the decode read, which equals the XOR of ``h(p)`` 
 Stale rule
 ^^^^^^^^^^
 
-A delta is decided at the commit decision ``g`` of the decode that makes it and written at the cycle ``w`` in which its queue entry is written (``w >= g + 3``). A decode of code ``X`` read at ``r`` and decided at ``c`` is stale when some delta for ``X`` has ``g < c`` and ``w >= r``, or has ``g = c`` and comes from a decode earlier in the commit order. A stale decode commits nothing and is counted as stale, whatever its result.
+A delta is decided at the commit decision ``g`` of the decode that makes it and written into the store at cycle ``w`` (``w >= g + 3``). A decode of code ``X`` read at ``r`` and decided at ``c`` is stale when some delta for ``X`` has ``g < c`` and ``w >= r``, or has ``g = c`` and comes from a decode earlier in the commit order. A stale decode commits nothing and is counted as stale, whatever its result.
 
 The commit order within a cycle is first-half codes before second-half codes, then decoder index. Only ``τ = 123``, the decision of the codes issued at ``τ = 102``, holds both halves. For example, ``(j, 511)`` and ``(j-1, 0)`` share bit ``B(j-1)[0][511]`` and are decided together there for even ``j``: ``(j, 511)`` commits first and stales ``(j-1, 0)``. Within one half no decode can stale another of the same cycle, because the sets of a half share no block.
 
 The tracker keeps one stale bit per code of the four sets. Every delta with ``g < c`` and ``w >= r`` is caught by one of three checks:
 
-- at the read ``r`` the bit is cleared and then set if the code has an entry in its queue or in the queue's input stage, which covers every delta decided up to ``r - 2`` and not yet written,
-- the crossing deltas of each decision set the bits of their targets one cycle later (the marks), which covers the decisions from ``r - 1`` to ``c - 2``,
-- the decision reads the bit at ``c - 1`` and also compares the code with the marks of decision ``c - 1`` and with the crossing deltas of the earlier commits of its own cycle.
+- at the read ``r`` the bit is cleared and then set if the code has an entry in its queue, the head included, or in the queue's input stage, which covers every delta decided up to ``r - 2`` and not yet written,
+- the crossing deltas of decision ``g`` are held in the mark register during ``g + 1`` and set the bits of their targets at the end of ``g + 1`` (the marks), which covers the decisions from ``r - 1`` to ``c - 3``,
+- the bit is read at ``c - 1`` together with a compare against the mark register, which holds decision ``c - 2`` then,
+- the decision at ``c`` compares the code with the mark register, now holding decision ``c - 1``, and with the crossing deltas of the earlier commits of its own cycle.
+
+A mark and a read's clear can fall on the same edge, for a delta decided at ``r - 1``. The mark wins, because the bit is written as the old bit without the cleared codes, OR the query result, OR the marks.
 
 Own deltas set no mark. A code is issued again only in a later pass or, once stale, as a replay, and by then its own delta has been written.
 
@@ -163,7 +166,7 @@ Each of the 32 syndrome banks has a queue of four entries (slot, entry, 33-bit v
 
 - input 0, the own delta of lane 0 whose code is in the bank,
 - input 1, the own delta of lane 1 whose code is in the bank,
-- inputs 2 to 4, the crossing targets of the bank in the order of their first delta among all candidates of the decision (deltas ordered by decoder, then by position). An input carries the XOR of the committed deltas for its target.
+- inputs 2 to 4, the crossing targets of the bank in the order of their first delta among all candidates of the decision (deltas ordered by decoder, then by position). An input carries the XOR of the committed deltas for its target and is valid when at least one of them commits, whether or not the delta that leads its group commits.
 
 The result is defined as if the inputs were taken one after another. An input whose target already has an entry, after the head has left, is XORed into it. Otherwise it takes a new entry at the tail, unless an earlier input of the same decision already took one for that target. All deltas for one code therefore share one entry and one write. A queue holds at most one entry per target.
 
@@ -178,11 +181,11 @@ The decisions and the queue update run in five stages. ``c`` is the decision cyc
    * - Cycle
      - Work
    * - ``c - 2``
-     - decoder results and reliability in, crossing targets and their slots
+     - decoder results and reliability in, crossing targets and their slots, every pair of targets compared, one-hot bank of every target and own delta
    * - ``c - 1``
-     - leaders of equal targets, group per bank, the counts ``x`` and ``u``, delta values, tracker read, own-input selection per bank and lane
+     - leaders of equal targets, rank of each leader in its bank, group bit of each delta, the counts ``x`` and ``u`` as the need of each code per room value, delta values, tracker read, own-input selection per bank and lane
    * - ``c``
-     - room, refusal, stale rule, commit, marks for the tracker, the count ``a(b)`` of queue inputs per bank
+     - room for each count the queue may hold, refusal, stale rule, commit, marks for the tracker, the count ``a(b)`` of queue inputs per bank and the first room step for the next decision
    * - ``c + 1``
      - queue inputs from the registered commit bits, written into the queue's input stage at the end of the cycle
    * - ``c + 2``
@@ -190,12 +193,23 @@ The decisions and the queue update run in five stages. ``c`` is the decision cyc
    * - ``c + 3``
      - earliest store write of a delta of decision ``c``
 
+The two decision stages are built so that no late value drives a wide select:
+
+- the targets are compared pairwise before the register of ``c - 2``, so the group stage starts from registered equality bits,
+- a delta is a member of group ``g`` when the leader of its target has rank ``g``, and its bank is applied where the member bits are used,
+- ``u`` and ``x`` are kept as thermometers (bit ``t`` set when the count is at least ``t``), summed over the codes by a prefix tree, and the stage registers for each code and bank whether its need exceeds each room value from 0 to 4,
+- the room step that takes in ``a(c-2)`` is made at ``c - 1`` for every count ``n`` from 0 to 4, so decision ``c`` only adds ``a(c-1)`` and the queue count picks one of five ready answers,
+- the slots of the marks and of the decision's targets are compared with every set of the pass, and the set offset of a code picks a result,
+- the flip event is the sum of the position counts of the committing decodes.
+
+None of this changes a decision or the cycle it is made in.
+
 An own input takes its slot, entry and value from registers written at ``c``, so only a one-hot AND-OR with the commit bits is left. A crossing input is the XOR of the values of its committed member deltas. The merge then compares, all at once:
 
 - every input with every entry left after the head,
 - every input with every earlier input of the same bank.
 
-An input is new when it hits no entry and no earlier input has its target. Its entry is the number of entries left after the head plus the number of new inputs before it (a prefix count over at most four inputs). An entry that is kept takes the XOR of every input that hits it, and a new entry takes the XOR of its input and every later input with the same target. This gives exactly the queue that the one-after-another rule gives.
+The compares between inputs are made when the inputs enter the input stage and are registered with them. An input is new when it hits no entry and no earlier input has its target. Its entry is the number of entries left after the head plus the number of new inputs before it, kept as a thermometer that each new input shifts by one, so the entry an input takes is one AND of two neighbouring bits. An entry that is kept takes the XOR of every input that hits it, and a new entry takes the XOR of its input and every later input with the same target. This gives exactly the queue that the one-after-another rule gives.
 
 The input stage at ``c + 1`` was added because synthesis of the commit stages and the queues alone, each at the slow corner with its ports budgeted at 40% of the clock, showed that the two halves do not fit one cycle. The queue inputs leave the commit stages 1,030 to 1,140 ps after the clock on the layout estimate, and the merge needs about 1,350 ps from its inputs. The stage moves the queue update one cycle later than before, which the room, the tracker and the reference model follow.
 
@@ -210,16 +224,19 @@ Refusal is evaluated at each decision ``c``. ``a(b, g)`` is the number of queue 
 
 Stale and refused candidates of decision ``c`` count in its ``x`` and ``u``, but a candidate of ``c - 1`` or ``c - 2`` that did not commit adds nothing to ``a``. No bank takes more than three crossing targets from one decision. A refused decode is refused whole and counted, and a decode that is both stale and refused counts only as stale. Taking the candidates in order means that the first candidate of a cycle always fits a bank with four free entries. An unordered rule (refuse every candidate touching a full bank) was tried first and let two decodes of one cycle, with three crossing targets in one bank, refuse each other in every pass.
 
-The room follows the queue exactly as long as every input takes a new entry, and it is conservative when an input merges with a queued entry, so a queue never holds more than four entries after any update. An earlier form that ignored the heads leaving (``4 - n - a(c-2) - a(c-1)``) refused 50 of the 512 decodes of a one-row burst, whose deltas all meet in one bank. A refused decode leaves no trace: it sets no mark in the tracker, adds nothing to ``a``, has no valid queue input and flips no bit, because the flip masks, the marks and the queue inputs all take the same commit bit. Its code keeps its syndrome and is decoded again in the next pass that holds its set. Set ``j-3`` has no such pass, and its refused codes are not replayed, because the replay list takes only stale codes. Their bits leave uncorrected unless the crossing codes fix them, and the loss shows only in ``o_ev_refused``. A refusal needs a bank whose queue and in-flight inputs already hold four entries, which at the operating point is rare, and the outer code takes the residual errors.
+The room follows the queue exactly as long as every input takes a new entry, and it is conservative when an input merges with a queued entry, so a queue never holds more than four entries after any update. An earlier form that ignored the heads leaving (``4 - n - a(c-2) - a(c-1)``) refused 50 of the 512 decodes of a one-row burst, whose deltas all meet in one bank. A refused decode leaves no trace: it sets no mark in the tracker, adds nothing to ``a``, has no valid queue input and flips no bit, because the flip masks, the marks and the queue inputs all take the same commit bit. Its code keeps its syndrome and is decoded again in the next pass that holds its set. Set ``j-3`` has no such pass, and its refused codes are not replayed, because the replay list takes only stale codes. Their bits leave uncorrected unless the crossing codes fix them, and the loss shows only in ``o_ev_refused``. A decode is refused for one of two reasons: the entries already queued or in flight leave its bank less room than the inputs that the candidates up to it bring, or one decision brings the bank more than three crossing targets. The second needs no queued entry at all. For example, with empty queues, a candidate with three crossing targets in one bank commits and the next candidate of the same decision with a fourth target there is refused. The refusal rate at the operating point has not been measured.
 
 The decision of ``c`` reads the queue as it stands at the start of ``c``, written at the end of ``c - 1``. A reset of one cycle is enough to cut a pass cleanly. It clears the control state of every step between issue and store:
 
 - the issue registers, the pass state and the replay list of the schedule,
 - the decoder valid pipeline and the syndrome store's read valid bits,
 - the stripe events of the records, so no feed leaves them until a new pass reaches ``τ = 19``,
-- the valid and candidate bits of the first two commit stages, the registered commit bits, the marks and both ``a`` counts,
+- the valid and candidate bits of the first two commit stages, the one-hot bank bits and pair compares that carry a valid bit, the registered commit bits, the marks, the ``a`` count and the first room step, which restart as if no input were in flight,
+- the event registers of the commit stages,
 - the tracker's stale bits, the valid bits of the queue's input stage and of its entries,
-- the store's valid flags, while the block indices restart at 0.
+- the store's valid flags and the held row syndrome of each bank, while the block indices restart at 0.
+
+The queue count is the number of valid entries, so it is zero after reset with them. In the reset cycle the event ports still show the decisions of the cycle before, although their deltas and flips are dropped. From the next cycle they are zero, and nothing of the decision made in the reset cycle is shown. Both write ports of the store set the flag of the entry they write, and a write into an entry with a clear flag takes the written value alone.
 
 A decode in flight at reset therefore never commits, and no delta or flip of the cut pass reaches a slot that the new stream reuses.
 
@@ -228,12 +245,12 @@ Replays
 
 Stale decodes only occur in the second half, when their read precedes the last first-half deltas being written. A stale code of a set that the next pass decodes again waits for it. For even ``j`` the second half holds set ``j-3``, which retires after this pass, and its stale codes are replayed on lane 0 after stream code 1023.
 
-The replay list holds the stale codes of set ``j-3`` decided before ``τ = 190``. Replay stripe ``u`` is lane-0 stream stripe ``q = 64 + u`` and takes the ``u``-th stripe of set ``j-3``, in ascending order, that holds such a code. Only the stale codes of that stripe issue, and the other slots of the stripe idle. A replay stripe issues only if ``q <= 69`` (``e(q) <= 223``), which keeps the pass within 250 cycles. Each stale code of set ``j-3`` that is not replayed, including one decided at ``τ >= 190``, gives one pulse of ``o_ev_unreplayed``. The last first-half deltas are written by ``τ = 128``, so a stale code is read by then and decided by ``τ = 149``.
+The replay list holds the stale codes of set ``j-3`` decided before ``τ = 190``. Replay stripe ``u`` is lane-0 stream stripe ``q = 64 + u`` and takes the ``u``-th stripe of set ``j-3``, in ascending order, that holds such a code. Only the stale codes of that stripe issue, and the other slots of the stripe idle. A replay stripe issues only if ``q <= 69`` (``e(q) <= 223``), which keeps the pass within 250 cycles. Each stale code of set ``j-3`` that is not replayed, including one decided at ``τ >= 190``, gives one pulse of ``o_ev_unreplayed``. The last first-half deltas are written into the store by ``τ = 129``, so a stale code is read by then and decided by ``τ = 150``.
 
 Pass length
 ~~~~~~~~~~~
 
-A pass is busy up to ``τ = e(q_last) + 26``, where ``q_last`` is 63 or the last replay stripe: the last decision is at ``e + 21`` and the last data write is at ``e(q_last + 2) + 16``. The queue entries of the last decision are written by ``e + 27``, one cycle after the pass ends and at most ``τ = 250``, before the drain reads the first syndromes of set ``j-4`` at ``τ = 252`` and long before the next pass. Without replays a pass takes 231 cycles. Six replay stripes bring it to 250.
+A pass is busy up to ``τ = e(q_last) + 26``, where ``q_last`` is 63 or the last replay stripe: the last decision is at ``e + 21`` and the last data write is at ``e(q_last + 2) + 16``. The queue entries of the last decision are written into the store by ``e + 27``, at most ``τ = 250``, before the drain reads the first syndromes of set ``j-4`` at ``τ = 252`` and long before the next pass. That is one cycle after the busy state ends, and the drain, which reads set ``j-4`` from ``τ = 252``, is the first step that needs them. Without replays a pass takes 231 cycles. Six replay stripes bring it to 250.
 
 Drain
 ~~~~~
@@ -274,13 +291,13 @@ Assertions and proof
 The tracker's properties are concurrent assertions in the RTL:
 
 - every delta of a committing decode has a queue input, and no queue input carries a delta of a decode that did not commit (``a_no_partial_commit``, ``a_refused_whole``),
-- no stale decode commits, and no decode commits while a delta for its code is queued (``a_no_stale_commit``, ``a_commit_not_queued``),
+- no stale decode commits, and no decode commits while a delta for its code is in a queue entry (``a_no_stale_commit``, ``a_commit_not_queued``). The proof's property of that name also covers the queue's input stage and the queue inputs of the decision of the cycle before,
 - a queue never overflows and keeps its entries contiguous (``a_no_overflow``, ``a_contiguous``),
 - every flip write goes to the tile read in the cycle before, and no macro takes two accesses in a cycle (``a_flip_on_read_tile``, ``a_one_access``).
 
 ``make formal-window`` proves the lost-update freedom of a delta queue with SymbiYosys by k-induction of depth 12 (``smtbmc`` with Yices), which makes the proof unbounded: with four target codes and the room condition that the commit stage guarantees, the store plus the entries pending in the queue and its input stage always equals the XOR of every delta pushed, each target has at most one entry, and the queue never overflows. Values are restricted to one bit, which stands for all 33 because the queue never looks at them. The same harness runs in the simulator with random deltas (``test-window-dqprops``).
 
-A second proof covers the commit stages. The harness holds ``bfec_sc_win_commit``, ``bfec_sc_win_track`` and ``bfec_sc_win_dq`` at a small size (two banks, two decoders of one code each, set by module parameters whose defaults are the full size) and a model of the syndrome store for one code chosen freely at the start (``anyconst``), which stands for every code. Issues and decoder results are free inputs, limited to what the schedule can produce: one code per decoder and cycle, the two lanes on different sets. The delay from issue to the first commit stage is cut to a few cycles, which the tracker does not depend on. A code is issued again only once the decision of its previous decode is a cycle old, as in the schedule. It proves:
+A second proof covers the commit stages. The harness holds ``bfec_sc_win_commit``, ``bfec_sc_win_track`` and ``bfec_sc_win_dq`` at a small size (two banks, two decoders of one code each, set by module parameters whose defaults are the full size) and a model of the syndrome store for one code chosen freely at the start (``anyconst``), which stands for every code. Issues and decoder results are free inputs, limited to what the schedule can produce: one code per decoder and cycle, the two lanes on different sets. The delay from issue to the first commit stage is cut to a few cycles, which the tracker does not depend on. A code is not issued again in the four cycles after an issue of it, so the earliest reissue comes two cycles after the previous decision, when that decision's own delta is in the queue's input stage and the read's query finds it. The schedule waits far longer. It proves:
 
 - no accepted commit overflows a queue,
 - the chosen code's stored syndrome plus its queued entry and its queue input in flight always equals the XOR of every delta accepted for it, so nothing is lost or applied twice,
@@ -397,30 +414,143 @@ Each module was synthesized alone at the slow corner with RVT cells, a 2,083 ps 
 
 The top level adds the 12-stage syndrome delay beside the decoders (3,960 flops) and the index and launch state.
 
-After the input stage was added, the commit stages and the queues were synthesized again alone, with the same corner and clock. The ports that the window drives from a register or that feed a register directly were given the budget they have there (300 ps for the queue count, the query and the commit outputs, 100 ps for the slot table and the queue inputs), not 40% of the clock. The figures are per module, and no path across modules was timed.
+Timing of the commit stages and queues
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``make synth-bfec_sc_win_commit`` and ``make synth-bfec_sc_win_dq`` synthesize the two parts alone at the slow corner with the 2,083 ps clock. Each reads a constraints file of its own after ``syn/bfec.sdc`` (``syn/bfec_sc_win_commit.sdc``, ``syn/bfec_sc_win_dq.sdc``), which gives the ports that meet a register or a short path of a neighbouring part inside the window the time they have there: 300 ps for the queue count, the query and the commit outputs, 100 ps for the slot table and the queue inputs. Every other port keeps the unit budget of 40% of the period. The first attempt was measured with the same budgets from a file outside the repository, and ``make synth-bfec_sc_win_dq`` on commit ``202d781`` with these files gives the same figures.
+
+Two slacks are given for each path:
+
+- the estimate is synthesis's own estimate of the layout, with wires, the clock tree and the buffers of large fan-outs,
+- the ideal clock is the slack with ideal clocks and wire loads by fan-out, before any buffering, so it charges every large fan-out in full.
+
+Neither is a sign-off. The sign-off timing is the router's at both corners (``make pnr-<module>``), which has not been run on these parts. Synthesis aims at the full period and spends spare time on area, so an estimate of a few tens of picoseconds does not show how far the logic is from failing. To see that, both attempts were also synthesized with 150 ps of setup uncertainty instead of 50 ps, which makes synthesis keep 100 ps more. That constraint stayed outside the repository, so these runs have no make target of their own. The last column gives what those runs kept beyond the 100 ps.
+
+The group stage and the queue merge run from register to register inside their part. The decision path starts at registers of the commit stages (the input count of decision ``c - 1``, the fill ahead, the marks and the stage registers) and at the queue count, a port that the queues drive from their entry valid bits through a small encoder. The decision path of the first attempt ran from the queue count. For a path through a port the figure that counts is the one of the window linked from its parts, which has not been run on this design. The query runs from the issue register of the schedule through the queues to the tracker, so it crosses two ports.
 
 .. list-table::
    :header-rows: 1
 
    * - Path
+     - Attempt
      - Levels
      - Slack, estimate (ps)
      - Slack, ideal clock (ps)
-   * - queue merge, input stage to queue registers (``bfec_sc_win_dq``)
-     - 19
-     - 36
-     - -76
-   * - queue inputs, registered commit bits to the input stage (``bfec_sc_win_commit``)
-     - 
-     - arrive at 1,027 ps (into a register)
-     - 
-   * - decision, queue count to the ``a`` counts and events (``bfec_sc_win_commit``)
-     - 37
+     - Estimate beyond 100 ps kept (ps)
+   * - decision, to the input count of the decision and the flip event
+     - first (``202d781``)
+     - 34
      - 65
      - -137
-   * - groups of equal targets, stage ``c - 1`` (``bfec_sc_win_commit``, unchanged)
+     - 45 (input count 57)
+   * -
+     - second (``9963ebc``)
+     - 33
+     - 43
+     - -168 (flip event -218)
+     - 40 (input count 70)
+   * - group stage ``c - 1``, stage registers to stage registers
+     - first
      - 36
      - 45
      - -167
+     - 55
+   * -
+     - second
+     - 24
+     - 44
+     - 125
+     - above 280
+   * - queue merge, input stage to queue registers
+     - first
+     - 19
+     - 36
+     - -76
+     - 10
+   * -
+     - second (``81b560f``)
+     - 19
+     - 71
+     - 28
+     - 88
+   * - queued-delta query, issue register to tracker
+     - first
+     - 16
+     - 34
+     - not listed
+     - 12
+   * -
+     - second
+     - 17
+     - 119
+     - not listed
+     - 3
 
+"Not listed" means that the path is not among the 200 latest endpoints that the ideal-clock report gives. The queues have not changed since ``81b560f``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Attempt
+     - Cells
+     - Flops
+     - Worst by the estimate (ps)
+     - Spare of a build for speed (ps)
+   * - ``bfec_sc_win_commit``
+     - first (``202d781``)
+     - 345,544
+     - 15,068
+     - 45
+     - 611
+   * -
+     - second (``9963ebc``)
+     - 264,308
+     - 14,776
+     - 43
+     - 782
+   * - ``bfec_sc_win_dq``
+     - first
+     - 102,651
+     - 11,808
+     - 34
+     - 798
+   * -
+     - second (``81b560f``)
+     - 100,866
+     - 12,128
+     - 71
+     - 796
+
+The spare of a build for speed is synthesis's own guess, without loads, of the time that a build for speed alone would leave.
+
+The second attempt shortened the group stage from 36 to 24 levels and moved it to 125 ps on the ideal clock, added 35 ps to the merge on the estimate and 104 ps on the ideal clock, and cut the commit stages by 24% in cells. It did not bring any of the three paths to 100 ps by the estimate, and on the ideal clock the decision path from the queue count lost 31 ps, 82 ps at the flip event.
+
+Asked to keep 100 ps, both parts meet the clock in both attempts, at almost the same cell counts (263,915 and 100,874 for the second, 346,633 and 102,561 for the first). The figures under 100 ps of the plain runs therefore come from area that synthesis recovers, not from logic that cannot be made faster, and with 100 ps kept the second attempt leaves more than the first on the group stage (above 280 against 55 ps) and the merge (88 against 10 ps), about the same on the decision path, and less on the query (3 against 12 ps). A margin for synthesis in the common constraints would keep 100 ps on every unit. It was not added here, because those constraints are shared by all units.
+
+Under the unit budget alone, 40% of the period on every port (``syn/bfec.sdc`` without the part's file, a run on the same make targets with ``module_sdc_<module>`` left empty), both parts have paths from an input straight to an output, which get 20% of the period and miss it by far. Synthesis then relaxes the whole clock, so the other figures of these runs compare the two attempts only with each other:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path, unit budget only
+     - First (``202d781``)
+     - Second (``9963ebc``, queues ``81b560f``)
+   * - worst, input to output of the commit stages
+     - -548 (queue count to the commit outputs)
+     - -388 (slot table to the retiring stale bits)
+   * - group stage, register to register
+     - -194 (35 levels)
+     - 95 (22 levels)
+   * - decision, to the input count
+     - -181 (from the queue count)
+     - -58 (from the slot table)
+   * - worst, input to output of the queues (query)
+     - -334
+     - -276
+   * - queue merge, register to register
+     - -138 (22 levels)
+     - 57 (19 levels)
+
+All figures are by the estimate, in ps. The register-to-register part of the second attempt's decision path is not listed apart from the paths through the slot table.
 The serial merge had 50 levels and -645 ps on the ideal clock. The issue register removes the schedule's issue logic from the drain's syndrome read, which had 1 ps by the estimate. That path crosses modules and has not been timed since.
