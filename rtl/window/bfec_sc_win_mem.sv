@@ -193,6 +193,10 @@ module bfec_sc_win_mem
       else $error("flip written to a tile that was not read just before");
     end
   end
+
+  // Lane fields known
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_rel_lane, i_rmw_lane}))
+  else $error("lane fields unknown");
 `endif
 
 endmodule

@@ -391,16 +391,24 @@ module bfec_sc_window
     );
   end
 
+  // Lane fields are held at zero while their strobe is low. The record registers behind them
+  // are not reset, and the memory builds its macro enables from these fields.
   always_comb begin
     for (int l = 0; l < DEC_LANES; l++) begin
-      rel_lane[l].active = rel_lanes.active[l];
-      rel_lane[l].row_slot = slot_tab_r[rel_lanes.ofs[l]+1];
-      rel_lane[l].col_slot = slot_tab_r[rel_lanes.ofs[l]];
-      rel_lane[l].s = rel_lanes.s;
-      rmw_lane[l].active = rmw_lanes.active[l];
-      rmw_lane[l].row_slot = slot_tab_r[rmw_lanes.ofs[l]+1];
-      rmw_lane[l].col_slot = slot_tab_r[rmw_lanes.ofs[l]];
-      rmw_lane[l].s = rmw_lanes.s;
+      rel_lane[l] = '0;
+      rmw_lane[l] = '0;
+      if (rel_rd) begin
+        rel_lane[l].active = rel_lanes.active[l];
+        rel_lane[l].row_slot = slot_tab_r[rel_lanes.ofs[l]+1];
+        rel_lane[l].col_slot = slot_tab_r[rel_lanes.ofs[l]];
+        rel_lane[l].s = rel_lanes.s;
+      end
+      if (rmw_rd || rmw_wr) begin
+        rmw_lane[l].active = rmw_lanes.active[l];
+        rmw_lane[l].row_slot = slot_tab_r[rmw_lanes.ofs[l]+1];
+        rmw_lane[l].col_slot = slot_tab_r[rmw_lanes.ofs[l]];
+        rmw_lane[l].s = rmw_lanes.s;
+      end
     end
   end
 
