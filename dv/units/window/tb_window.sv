@@ -26,6 +26,39 @@ module tb_window;
     input byte unsigned b[ROWS*COLS],
     output int first
   );
+  import "DPI-C" function void tbw_model_start(input int m);
+  import "DPI-C" function void tbw_model_push(
+    input int m,
+    input byte unsigned bits[ROWS*COLS],
+    input byte unsigned rel[ROWS*COLS],
+    input int sos,
+    input int start_flag,
+    input int seq
+  );
+  import "DPI-C" function void tbw_model_flush(input int m);
+  import "DPI-C" function int tbw_model_drains(input int m);
+  import "DPI-C" function void tbw_model_counts(
+    input int m,
+    output longint counts[5]
+  );
+  import "DPI-C" function int tbw_model_drain_info(
+    input  int m,
+    input  int n,
+    output int chk_skip
+  );
+  import "DPI-C" function int tbw_model_bit_errors(
+    input int m,
+    input int n,
+    input byte unsigned got[ROWS*COLS],
+    input int rows,
+    output int first
+  );
+  import "DPI-C" function int tbw_model_syn_errors(
+    input int m,
+    input int n,
+    input longint got[ROWS],
+    input int rows
+  );
 
   localparam int unsigned BLOCK_BITS = ROWS * COLS;
   localparam int unsigned MAX_BLOCKS = 24;
@@ -167,6 +200,7 @@ module tb_window;
     int gap_percent;  // idle cycles between row pairs
     int idle_after;  // idle cycles before the next stream item
     ev_kind_e kind;
+    int cut_pair;  // row pair replaced by a one-cycle reset, -1 for none
   } item_t;
 
   item_t items[$];
@@ -198,10 +232,17 @@ module tb_window;
 
   int csyn_block = -1;
   int csyn_group = 16;
+  bit csyn_decoy = 1'b0;
+  bit cut_pending = 1'b0;  // the next sampled reset cycle is the cut
 
   // One clock edge of the driver, with the column transfer running beside everything else.
   task automatic step();
-    if (csyn_group < 16) begin
+    if (csyn_decoy) begin
+      i_csyn_valid <= 1'b1;
+      i_csyn.group <= 4'($urandom_range(15));
+      for (int unsigned k = 0; k < BANKS; k++) i_csyn.syn[k] <= syn_t'({$urandom, $urandom});
+      csyn_decoy = 1'b0;
+    end else if (csyn_group < 16) begin
       i_csyn_valid <= 1'b1;
       i_csyn.group <= 4'(csyn_group);
       for (int unsigned k = 0; k < BANKS; k++)
@@ -219,12 +260,46 @@ module tb_window;
     idle_inputs();
   endtask
 
-  task automatic drive_block(int unsigned b, int gap_percent);
+  // One cycle of reset with a transfer on every input port, none of which may be taken.
+  task automatic reset_pulse();
+    i_rst_n <= 1'b0;
+    cut_pending = 1'b1;
+    csyn_group  = 16;
+    i_blk_start <= 1'b1;
+    i_blk_info <= '0;
+    i_blk_done <= 1'b1;
+    i_eos <= 1'b1;
+    i_rsyn_valid <= '1;
+    for (int unsigned w = 0; w < 2; w++) begin
+      i_rsyn[w].row <= ROW_W'($urandom_range(ROWS - 1));
+      i_rsyn[w].syn <= syn_t'({$urandom, $urandom});
+    end
+    for (int unsigned k = 0; k < BANKS; k++) begin
+      for (int unsigned n = 0; n < TILE_BITS; n++) tile_data[k][n] = 1'($urandom_range(1));
+    end
+    i_tile_valid <= 1'b1;
+    i_tile.rel <= 1'b0;
+    i_tile.tile_row <= TILE_W'($urandom_range(BANKS - 1));
+    i_tile.bank <= tile_data;
+    csyn_decoy = 1'b1;
+    step();
+    i_rst_n <= 1'b1;
+  endtask
+
+  task automatic drive_block(int unsigned b, int gap_percent, int cut_pair = -1);
     i_blk_start <= 1'b1;
     i_blk_info.sos <= blk_sos[b];
     i_blk_info.start_flag <= blk_flag[b];
     step();
+
+    // Every pass before the one that the cut will hit has ended by now.
+    if (cut_pair >= 0) snapshot_events();
+
     for (int unsigned t = 0; t < ROWS / 2; t++) begin
+      if (int'(t) == cut_pair) begin
+        reset_pulse();
+        return;
+      end
       while (gap_percent > 0 && $urandom_range(99) < gap_percent) step();
       i_rsyn_valid <= 2'b11;
       for (int unsigned w = 0; w < 2; w++) begin
@@ -257,9 +332,9 @@ module tb_window;
       item_t it;
       it = items.pop_front();
       if (it.kind == EV_START) begin
-        drive_block(it.block, it.gap_percent);
-        if (!(items.size() != 0 && items[0].kind == EV_START && items[0].gap_percent == 0
-              && it.gap_percent == 0)) begin
+        drive_block(it.block, it.gap_percent, it.cut_pair);
+        if (it.cut_pair < 0 && !(items.size() != 0 && items[0].kind == EV_START
+                                 && items[0].gap_percent == 0 && it.gap_percent == 0)) begin
           step();
         end
       end else if (it.kind == EV_EOS) begin
@@ -298,6 +373,21 @@ module tb_window;
   int unsigned pass_cur = 0;
   longint got_syn[ROWS];
   bit got_chk_skip;
+
+  // Reference windows: 0 for the blocks before the cut, 1 for the new stream after it.
+  bit model_mode;
+  int unsigned segment;
+  int model_drained[2];
+  longint model_before_cut[5];  // counts of the passes that ended before the cut pass
+  longint model_after_cut[5];
+  longint ev_snapshot[5];
+  bit after_cut;  // the cycle after the cut is being sampled
+  int unsigned cut_state_hits = 0;
+  string cut_target;  // what the cut cycle must hold: "queued" or "commit"
+
+  task automatic snapshot_events();
+    ev_snapshot = '{ev_flips, ev_veto, ev_stale, ev_refused, ev_unreplayed};
+  endtask
 
   task automatic fail(string msg);
     errors++;
@@ -339,6 +429,101 @@ module tb_window;
     end
   endtask
 
+  // Drain n of reference window m against the first rows drained by the design.
+  task automatic model_check(int unsigned m, int unsigned rows);
+    int n;
+    int seq;
+    int skip;
+    int first_bad;
+    int bad;
+    n = model_drained[m];
+    checks++;
+    seq = tbw_model_drain_info(m, n, skip);
+    if (seq < 0) begin
+      fail($sformatf("segment %0d: drain %0d, the reference drained only %0d blocks", m, n, n));
+      return;
+    end
+    if (got_chk_skip != 1'(skip))
+      fail($sformatf("block %0d: chk_skip %0b, reference %0d", seq, got_chk_skip, skip));
+    bad = tbw_model_bit_errors(m, n, got, rows, first_bad);
+    checks++;
+    if (bad != 0) begin
+      fail($sformatf(
+           "block %0d: %0d of %0d rows' bits differ from the reference, first row %0d col %0d",
+           seq,
+           bad,
+           rows,
+           first_bad / COLS,
+           first_bad % COLS
+           ));
+    end
+    checks++;
+    bad = tbw_model_syn_errors(m, n, got_syn, rows);
+    if (bad != 0) fail($sformatf("block %0d: %0d row-code syndromes differ", seq, bad));
+    if (m == 1) begin
+      checks++;
+      if (expect_order.size() == 0 || expect_order[0] != seq)
+        fail($sformatf("block %0d drained out of order", seq));
+      else void'(expect_order.pop_front());
+    end
+    model_drained[m]++;
+  endtask
+
+  // CUT
+  // The sampled reset cycle of a cut: what it hit, the partly drained block, and a fresh start
+  // of the counts for the new stream.
+  always @(posedge i_clk) begin
+    if (after_cut) begin
+      after_cut <= 1'b0;
+      checks++;
+      if (o_drain_valid || o_ev_flips != 0 || o_ev_veto != 0 || o_ev_stale != 0
+          || o_ev_refused != 0 || o_ev_unreplayed) begin
+        fail($sformatf(
+             "cycle after the reset: drain valid %0b, events %0d %0d %0d %0d %0d",
+             o_drain_valid,
+             o_ev_flips,
+             o_ev_veto,
+             o_ev_stale,
+             o_ev_refused,
+             o_ev_unreplayed
+             ));
+      end
+    end
+    if (!i_rst_n && cut_pending) begin
+      int unsigned pending;
+      bit committing;
+      cut_pending = 1'b0;
+      after_cut <= 1'b1;
+      pending = 0;
+      for (int b = 0; b < BANKS; b++) begin
+        for (int e = 0; e < bfec_sc_win_pkg::DQ_DEPTH; e++)
+        pending += u_dut.u_commit_sva.i_queue[b][e].valid;
+        for (int i = 0; i < bfec_sc_win_pkg::DEC_LANES + bfec_sc_win_pkg::DQ_CROSS; i++)
+        pending += u_dut.u_commit_sva.i_stage[b][i].valid;
+      end
+      committing = 1'b0;
+      for (int l = 0; l < bfec_sc_win_pkg::DEC_LANES; l++) begin
+        for (int k = 0; k < bfec_sc_win_pkg::LANE_CODES; k++) begin
+          if (u_dut.u_commit_sva.feed_2_r[l][k].valid && u_dut.u_commit_sva.i_commit[l][k])
+            committing = 1'b1;
+        end
+      end
+      $display("cut at cycle %0d: pass busy %0b, %0d delta entries pending, commit decided %0b",
+               cycle, u_dut.busy, pending, committing);
+      if (cut_target == "queued" && u_dut.busy && pending != 0) cut_state_hits++;
+      if (cut_target == "commit" && committing) cut_state_hits++;
+      if (cut_target == "start") cut_state_hits++;
+      if (model_mode && cur_pair != 0 && cur_pair < ROWS / 2) model_check(0, 2 * cur_pair);
+      cur_pair = 0;
+      segment  = 1;
+      ev_flips <= 0;
+      ev_veto <= 0;
+      ev_stale <= 0;
+      ev_refused <= 0;
+      ev_unreplayed <= 0;
+    end
+  end
+
   always @(posedge i_clk) begin
     if (i_rst_n) begin
       cycle <= cycle + 1;
@@ -371,7 +556,11 @@ module tb_window;
         end
         got_chk_skip = o_drain.chk_skip;
         last_drain_cycle <= cycle;
-        if (o_drain.eob) begin
+        if (o_drain.eob && model_mode) begin
+          model_check(segment, ROWS);
+          prev_got = got;
+          drained++;
+        end else if (o_drain.eob) begin
           if (expect_order.size() == 0) begin
             fail("a block drained that was not expected");
           end else begin
@@ -544,13 +733,73 @@ module tb_window;
   task automatic add_block(int unsigned b, int gap_percent = 0, int idle_after = 0,
                            bit drained_later = 1'b1);
     item_t it;
-    it = '{block: b, gap_percent: gap_percent, idle_after: idle_after, kind: EV_START};
+    it = '{
+        block: b,
+        gap_percent: gap_percent,
+        idle_after: idle_after,
+        kind: EV_START,
+        cut_pair: -1
+    };
     items.push_back(it);
     if (drained_later) expect_order.push_back(b);
   endtask
 
+  task automatic add_reset();
+    items.push_back('{block: 0, gap_percent: 0, idle_after: 0, kind: EV_RESET, cut_pair: -1});
+  endtask
+
   task automatic add_eos(int idle_after);
-    items.push_back('{block: 0, gap_percent: 0, idle_after: idle_after, kind: EV_EOS});
+    item_t it;
+    it = '{block: 0, gap_percent: 0, idle_after: idle_after, kind: EV_EOS, cut_pair: -1};
+    items.push_back(it);
+  endtask
+
+  // Block b driven up to the row pair that a one-cycle reset replaces.
+  task automatic add_cut(int unsigned b, int cut_pair, int idle_after);
+    item_t it;
+    it = '{
+        block: b,
+        gap_percent: 0,
+        idle_after: idle_after,
+        kind: EV_START,
+        cut_pair: cut_pair
+    };
+    items.push_back(it);
+  endtask
+
+  // Blocks taken whole before the cut and the blocks of the new stream after it. At full rate
+  // the pass of block b starts two cycles after block b+1 starts, so the reset during row pair
+  // t of block b+1 falls at tau = t - 1 of pass b.
+  int unsigned before_first;
+  int unsigned before_count;
+  int unsigned after_first;
+  int unsigned after_count;
+
+  task automatic cut_stream(int unsigned blocks_before, int cut_tau, int idle_after,
+                            int unsigned blocks_after);
+    model_mode   = 1'b1;
+    before_first = 0;
+    before_count = blocks_before;
+    after_first  = blocks_before + 1;
+    after_count  = blocks_after;
+    for (int unsigned b = 0; b < blocks_before; b++) add_block(b, 0, 0, 1'b0);
+    add_cut(blocks_before, cut_tau + 1, idle_after);
+    stream(after_first, after_count, 0, 0);
+  endtask
+
+  task automatic model_run();
+    tbw_model_start(0);
+    for (int unsigned b = before_first; b < before_first + before_count; b++) begin
+      if (b == before_first + before_count - 1) tbw_model_counts(0, model_before_cut);
+      tbw_model_push(0, rx[b], rel[b], blk_sos[b], blk_flag[b], b);
+    end
+    tbw_model_start(1);
+    for (int unsigned b = after_first; b < after_first + after_count; b++)
+      tbw_model_push(1, rx[b], rel[b], blk_sos[b], blk_flag[b], b);
+    tbw_model_flush(1);
+    tbw_model_counts(1, model_after_cut);
+    if (tbw_model_drains(0) < 0 || tbw_model_drains(1) != int'(after_count))
+      $fatal(1, "reference drained %0d and %0d blocks", tbw_model_drains(0), tbw_model_drains(1));
   endtask
 
   task automatic stream(int unsigned first, int unsigned count, int gap_percent, int idle_after);
@@ -599,6 +848,7 @@ module tb_window;
     check_tile_writes = 1'b0;
     check_pressure = 1'b0;
     twice = 1'b0;
+    model_mode = 1'b0;
     storm_pass = 0;
     case (test_case)
       "clean": begin
@@ -767,8 +1017,44 @@ module tb_window;
           inject_random(b, 200);
         end
         for (int unsigned b = 0; b < 6; b++) add_block(b, 0, 0, 1'b0);
-        items.push_back('{block: 0, gap_percent: 0, idle_after: 0, kind: EV_RESET});
+        add_reset();
         stream(6, 6, 0, 0);
+      end
+      "reset-midpass": begin
+        // Pass 6 cut at tau 60, while lane 1 decodes set 6 with its deltas queued. A new
+        // stream starts 40 cycles after the reset.
+        nblocks = 14;
+        for (int unsigned b = 0; b < nblocks; b++) begin
+          make_block(b, b == 0 || b == 8, 1'b0);
+          inject_random(b, 200);
+        end
+        cut_stream(7, 60, 40, 6);
+        cut_target = "queued";
+      end
+      "reset-commit": begin
+        // Codes (5, 0) to (5, 2), issued at tau 102 of pass 5, commit in the cut cycle 123.
+        // The new stream opens with a header start flag two cycles after the reset.
+        nblocks = 12;
+        for (int unsigned b = 0; b < nblocks; b++) make_block(b, b == 0, b == 7);
+        for (int unsigned r = 0; r < 3; r++) begin
+          inject(5, r, 40 + 7 * r);
+          inject(5, r, 300 + 11 * r);
+        end
+        for (int unsigned b = 0; b < nblocks; b++) inject_random(b, 150);
+        cut_stream(6, 123, 2, 5);
+        cut_target = "commit";
+      end
+      "reset-newblock": begin
+        // Pass 6 cut at tau 5 with the column transfer of block 6 running, and the next block
+        // of the same transmitted stream, without a start mark, presented in the first cycle
+        // after the reset.
+        nblocks = 14;
+        for (int unsigned b = 0; b < nblocks; b++) begin
+          make_block(b, b == 0, 1'b0);
+          inject_random(b, 200);
+        end
+        cut_stream(7, 5, 0, 6);
+        cut_target = "start";
       end
       "gaps": begin
         nblocks = 6;
@@ -842,6 +1128,7 @@ module tb_window;
   endtask
 
   initial begin
+    int reference_drains;
     if (!$value$plusargs("case=%s", test_case)) test_case = "clean";
     for (int unsigned i = 0; i < BLOCK_BITS; i++) zero_block[i] = 8'd0;
     idle_inputs();
@@ -852,6 +1139,7 @@ module tb_window;
     i_csyn = '0;
     build_case();
     for (int unsigned b = 0; b < nblocks; b++) compute_syndromes(b);
+    if (model_mode) model_run();
     run_stream(0, 0);
     if (twice) begin
       run_stream(30, 1);
@@ -895,6 +1183,27 @@ module tb_window;
       if (ev_veto == 0) fail("no decode was vetoed");
     end
     if (check_pressure) pressure_check();
+    if (model_mode) begin
+      checks++;
+      if (cut_state_hits != 1) fail($sformatf("the reset did not hit the %s state", cut_target));
+      checks++;
+      if (ev_snapshot != model_before_cut)
+        fail($sformatf("events before the cut %p, reference %p", ev_snapshot, model_before_cut));
+      snapshot_events();
+      checks++;
+      if (ev_snapshot != model_after_cut) begin
+        fail($sformatf("events after the reset %p, reference %p", ev_snapshot, model_after_cut));
+      end
+      reference_drains = tbw_model_drains(1);
+      checks++;
+      if (model_drained[1] != reference_drains) begin
+        fail($sformatf(
+             "%0d blocks drained after the reset, reference %0d", model_drained[1], reference_drains
+             ));
+      end
+      $display("before the reset %0d blocks drained in whole or part, %0d in the reference",
+               model_drained[0], tbw_model_drains(0));
+    end
     if (errors == 0 && checks != 0) $display("TEST PASSED (%0d checks)", checks);
     else $fatal(1, "TEST FAILED: %0d of %0d checks", errors, checks);
     $finish;

@@ -3,7 +3,8 @@ WINDOW_BUILD := $(BUILD)/window
 WINDOW_TB_SO := $(WINDOW_BUILD)/libtb_window.so
 WINDOW_FILES := -f $(MACRO_F) -f rtl/common.f -f rtl/bch/bch.f -f rtl/window/window.f \
   dv/formal/window/commit_sva.sv dv/units/window/tb_window.sv
-WINDOW_CASES := clean correct fullrate stall veto burst shared staged queuefull tiles storm streams gaps reset pressure
+WINDOW_CASES := clean correct fullrate stall veto burst shared staged queuefull tiles storm streams gaps reset pressure \
+  reset-midpass reset-commit reset-newblock
 
 $(WINDOW_TB_SO): dv/units/window/tb_window.c $(MODEL_SO) $(MODEL_HDR)
 	@mkdir -p $(WINDOW_BUILD)
@@ -35,6 +36,9 @@ $(eval $(call window_test,reset,12,$(call sim_random_state,12,bfec_sc_window)))
 $(eval $(call window_test,pressure,13))
 $(eval $(call window_test,staged,14))
 $(eval $(call window_test,queuefull,15))
+$(eval $(call window_test,reset-midpass,16,$(call sim_random_state,16,bfec_sc_window)))
+$(eval $(call window_test,reset-commit,17,$(call sim_random_state,17,bfec_sc_window)))
+$(eval $(call window_test,reset-newblock,18,$(call sim_random_state,18,bfec_sc_window)))
 
 # The proof harness of the delta queue, run in the simulator with random deltas.
 DQ_PROPS_FILES := rtl/common/bfec_pkg.sv rtl/common/bfec_gf_pkg.sv rtl/window/bfec_sc_win_pkg.sv \
