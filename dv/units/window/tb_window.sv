@@ -376,6 +376,8 @@ module tb_window;
 
   // Reference windows: 0 for the blocks before the cut, 1 for the new stream after it.
   bit model_mode;
+  bit has_cut;
+  bit check_want;  // drained blocks must also equal the transmitted ones
   int unsigned segment;
   int model_drained[2];
   longint model_before_cut[5];  // counts of the passes that ended before the cut pass
@@ -430,9 +432,8 @@ module tb_window;
   endtask
 
   // Drain n of reference window m against the first rows drained by the design.
-  task automatic model_check(int unsigned m, int unsigned rows);
+  task automatic model_check(int unsigned m, int unsigned rows, output int seq);
     int n;
-    int seq;
     int skip;
     int first_bad;
     int bad;
@@ -513,7 +514,10 @@ module tb_window;
       if (cut_target == "queued" && u_dut.busy && pending != 0) cut_state_hits++;
       if (cut_target == "commit" && committing) cut_state_hits++;
       if (cut_target == "start") cut_state_hits++;
-      if (model_mode && cur_pair != 0 && cur_pair < ROWS / 2) model_check(0, 2 * cur_pair);
+      if (model_mode && cur_pair != 0 && cur_pair < ROWS / 2) begin
+        int seq;
+        model_check(0, 2 * cur_pair, seq);
+      end
       cur_pair = 0;
       segment  = 1;
       ev_flips <= 0;
@@ -557,7 +561,9 @@ module tb_window;
         got_chk_skip = o_drain.chk_skip;
         last_drain_cycle <= cycle;
         if (o_drain.eob && model_mode) begin
-          model_check(segment, ROWS);
+          int seq;
+          model_check(segment, ROWS, seq);
+          if (check_want && seq >= 0) check_block(seq);
           prev_got = got;
           drained++;
         end else if (o_drain.eob) begin
@@ -574,6 +580,56 @@ module tb_window;
         cur_pair++;
       end
     end
+  end
+
+  // ROOM
+  // With n entries queued at the start of a decision, a2 inputs in the input stage and a1
+  // inputs being formed, the room is DQ_DEPTH - dec(dec(dec(n) + a2) + a1) and must never be
+  // below 1. The cover is a decision that meets a full queue with both earlier decisions in
+  // flight for the same bank.
+  bit check_room_cover;
+  int unsigned room_cover_hits = 0;
+  int unsigned room_load_max;
+  bit room_full_in_flight;
+
+  function automatic int unsigned dec(int unsigned v);
+    return v == 0 ? 0 : v - 1;
+  endfunction
+
+  always_comb begin
+    room_load_max = 0;
+    room_full_in_flight = 1'b0;
+    for (int b = 0; b < BANKS; b++) begin
+      int unsigned queued;
+      int unsigned staged;
+      int unsigned forming;
+      int unsigned load;
+      queued  = 0;
+      staged  = 0;
+      forming = 0;
+      for (int e = 0; e < bfec_sc_win_pkg::DQ_DEPTH; e++)
+      queued += u_dut.u_commit_sva.i_queue[b][e].valid;
+      for (int i = 0; i < bfec_sc_win_pkg::DEC_LANES + bfec_sc_win_pkg::DQ_CROSS; i++) begin
+        staged += u_dut.u_commit_sva.i_stage[b][i].valid;
+        forming += u_dut.u_commit_sva.i_push[b][i].valid;
+      end
+      load = dec(dec(dec(queued) + staged) + forming);
+      if (load > room_load_max) room_load_max = load;
+      if (queued == bfec_sc_win_pkg::DQ_DEPTH && staged != 0 && forming != 0)
+        room_full_in_flight = 1'b1;
+    end
+  end
+
+  a_room_left :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    room_load_max < bfec_sc_win_pkg::DQ_DEPTH)
+  else $error("a bank has no room left for the next decision (load %0d)", $sampled(room_load_max));
+
+  c_full_queue_in_flight :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) room_full_in_flight);
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && room_full_in_flight) room_cover_hits <= room_cover_hits + 1;
   end
 
   // TEST CASES
@@ -619,6 +675,16 @@ module tb_window;
       '{201, 487}
   };
 
+  // STALE EDGES
+  // (column k of the set-4 code, row x of the set-3 code)
+  localparam int unsigned STALE_PAIRS[5][2] = '{
+      '{432, 40},
+      '{420, 25},
+      '{428, 26},
+      '{507, 5},
+      '{510, 6}
+  };
+
   typedef enum int {
     OUT_COMMIT,
     OUT_REFUSED,
@@ -627,6 +693,8 @@ module tb_window;
   } outcome_e;
 
   outcome_e pressure_want[int unsigned];
+  int unsigned peak_bank = PRESSURE_BANK;
+  int peak_want = bfec_sc_win_pkg::DQ_DEPTH;  // -1 leaves the peak unchecked
   outcome_e pressure_got[int unsigned];
   int unsigned pressure_repeats = 0;
   int unsigned bank_peak = 0;
@@ -688,15 +756,19 @@ module tb_window;
           pressure_got[key] = outcome;
         end
       end
-      if (u_dut.dq_count[PRESSURE_BANK] > bank_peak) bank_peak <= u_dut.dq_count[PRESSURE_BANK];
+      if (u_dut.dq_count[peak_bank] > bank_peak) bank_peak <= u_dut.dq_count[peak_bank];
     end
   end
 
   task automatic pressure_check();
     longint refused_want;
-    checks++;
-    if (bank_peak != bfec_sc_win_pkg::DQ_DEPTH)
-      fail($sformatf("queue %0d peaked at %0d entries", PRESSURE_BANK, bank_peak));
+    longint stale_want;
+    if (peak_want >= 0) begin
+      checks++;
+      if (bank_peak != peak_want)
+        fail($sformatf(
+             "queue %0d peaked at %0d entries, expected %0d", peak_bank, bank_peak, peak_want));
+    end
     checks++;
     if (pressure_repeats != 0)
       fail($sformatf("%0d codes decided twice in a pass", pressure_repeats));
@@ -721,11 +793,20 @@ module tb_window;
       end
     end
     refused_want = 0;
-    foreach (pressure_want[key]) if (pressure_want[key] == OUT_REFUSED) refused_want++;
+    stale_want   = 0;
+    foreach (pressure_want[key]) begin
+      if (pressure_want[key] == OUT_REFUSED) refused_want++;
+      if (pressure_want[key] == OUT_STALE) stale_want++;
+    end
     checks++;
-    if (ev_refused != refused_want || ev_stale != 0) begin
+    if (ev_refused != refused_want || ev_stale != stale_want) begin
       fail($sformatf(
-           "%0d refused and %0d stale, expected %0d and 0", ev_refused, ev_stale, refused_want));
+           "%0d refused and %0d stale, expected %0d and %0d",
+           ev_refused,
+           ev_stale,
+           refused_want,
+           stale_want
+           ));
     end
   endtask
 
@@ -777,14 +858,26 @@ module tb_window;
 
   task automatic cut_stream(int unsigned blocks_before, int cut_tau, int idle_after,
                             int unsigned blocks_after);
-    model_mode   = 1'b1;
+    model_mode = 1'b1;
+    has_cut = 1'b1;
+    segment = 0;
     before_first = 0;
     before_count = blocks_before;
-    after_first  = blocks_before + 1;
-    after_count  = blocks_after;
+    after_first = blocks_before + 1;
+    after_count = blocks_after;
     for (int unsigned b = 0; b < blocks_before; b++) add_block(b, 0, 0, 1'b0);
     add_cut(blocks_before, cut_tau + 1, idle_after);
     stream(after_first, after_count, 0, 0);
+  endtask
+
+  // A stream of count blocks from block 0, checked against the reference window.
+  task automatic model_stream(int unsigned count);
+    model_mode = 1'b1;
+    segment = 1;
+    before_count = 0;
+    after_first = 0;
+    after_count = count;
+    stream(0, count, 0, 0);
   endtask
 
   task automatic model_run();
@@ -849,6 +942,9 @@ module tb_window;
     check_pressure = 1'b0;
     twice = 1'b0;
     model_mode = 1'b0;
+    has_cut = 1'b0;
+    check_want = 1'b0;
+    check_room_cover = 1'b0;
     storm_pass = 0;
     case (test_case)
       "clean": begin
@@ -1056,6 +1152,114 @@ module tb_window;
         cut_stream(7, 5, 0, 6);
         cut_target = "start";
       end
+      "stale-edges": begin
+        // Pass 4 pairs (4, k) and (3, x) sharing B(3)[x][k], one per edge of the tracker's
+        // checks: the delta of (4, k) decided at g against X read at r and decided at c.
+        // r - 3: (4, 432) at 107, (3, 40) read 110
+        // r - 2: (4, 420) at 105, (3, 25) read 107
+        // r - 1: (4, 428) at 106, (3, 26) read 107
+        // c - 2: (4, 507) at 122, (3, 5) read 103, decided 124
+        // c - 1: (4, 510) at 123, (3, 6) read 103, decided 124
+        // Three more errors in each X's row of B(3) make X fail in pass 3, and codes of set 4
+        // fix them early in pass 4, so X reads one error, the shared bit.
+        nblocks = 8;
+        for (int unsigned b = 0; b < nblocks; b++) make_block(b, b == 0, 1'b0);
+        foreach (STALE_PAIRS[i]) begin
+          inject(3, STALE_PAIRS[i][1], STALE_PAIRS[i][0]);
+          row_blockers(3, STALE_PAIRS[i][1], 10 + 10 * i);
+          pressure_want[pressure_key(4, 4, STALE_PAIRS[i][0])] = OUT_COMMIT;
+          pressure_want[pressure_key(4, 3, STALE_PAIRS[i][1])] = OUT_STALE;
+          for (int unsigned k = 0; k < 3; k++)
+          pressure_want[pressure_key(4, 4, 10+10*i+100*k)] = OUT_COMMIT;
+        end
+        peak_want = -1;
+        check_pressure = 1'b1;
+        check_flips = 1'b1;
+        flips_expected = 4 * $size(STALE_PAIRS);
+        check_want = 1'b1;
+        model_stream(nblocks);
+      end
+      "refuse-empty": begin
+        // Decision 21 of pass 4 with every queue empty: (4, 0) brings three crossing targets
+        // to bank 1 and commits, (4, 1) brings a fourth and is refused, then commits at
+        // decision 21 of pass 5.
+        nblocks = 8;
+        for (int unsigned b = 0; b < nblocks; b++) make_block(b, b == 0, 1'b0);
+        for (int unsigned k = 0; k < 3; k++) inject(4, 0, 1 + 32 * k);
+        inject(4, 1, 97);
+        pressure_want[pressure_key(4, 4, 0)] = OUT_COMMIT;
+        pressure_want[pressure_key(4, 4, 1)] = OUT_REFUSED;
+        pressure_want[pressure_key(5, 4, 1)] = OUT_COMMIT;
+        peak_bank = 1;
+        peak_want = 3;
+        check_pressure = 1'b1;
+        check_flips = 1'b1;
+        flips_expected = 4;
+        check_want = 1'b1;
+        model_stream(nblocks);
+      end
+      "refuse-leader": begin
+        // Two crossing targets led by a refused decode and by a committing one.
+        // Decision 23 of pass 4: (4, 10) brings three targets to bank 3, (4, 11) leads
+        // (5, 40) and is refused by a fourth target in bank 3, (4, 12) also targets (5, 40)
+        // and commits, so the input for (5, 40) carries h(12) alone.
+        // Decision 25: (4, 20) brings three targets to bank 5, (4, 21) leads (5, 41) and
+        // commits, (4, 22) also targets (5, 41) and is refused by a fourth target in bank 5,
+        // so the input carries h(21) alone.
+        nblocks = 8;
+        for (int unsigned b = 0; b < nblocks; b++) make_block(b, b == 0, 1'b0);
+        for (int unsigned k = 0; k < 3; k++) begin
+          inject(4, 10, 3 + 32 * k);
+          inject(4, 20, 5 + 32 * k);
+        end
+        inject(4, 11, 99);
+        inject(4, 11, 40);
+        inject(4, 12, 40);
+        inject(4, 21, 41);
+        inject(4, 22, 101);
+        inject(4, 22, 41);
+        pressure_want[pressure_key(4, 4, 10)] = OUT_COMMIT;
+        pressure_want[pressure_key(4, 4, 11)] = OUT_REFUSED;
+        pressure_want[pressure_key(4, 4, 12)] = OUT_COMMIT;
+        pressure_want[pressure_key(5, 4, 11)] = OUT_COMMIT;
+        pressure_want[pressure_key(4, 4, 20)] = OUT_COMMIT;
+        pressure_want[pressure_key(4, 4, 21)] = OUT_COMMIT;
+        pressure_want[pressure_key(4, 4, 22)] = OUT_REFUSED;
+        pressure_want[pressure_key(5, 4, 22)] = OUT_COMMIT;
+        peak_bank = 3;
+        peak_want = 3;
+        check_pressure = 1'b1;
+        check_flips = 1'b1;
+        flips_expected = 12;
+        check_want = 1'b1;
+        model_stream(nblocks);
+      end
+      "pressure-random": begin
+        // Errors of each block in random rows of two windows of 60 rows, in the columns of
+        // bank 7 for the first and bank 20 for the second, so that the row codes of a window
+        // bring several crossing targets to one queue in every decision for twelve cycles.
+        nblocks = 10;
+        for (int unsigned b = 0; b < nblocks; b++) begin
+          make_block(b, b == 0, 1'b0);
+          for (int unsigned n = 0; n < 200; n++) begin
+            int unsigned window;
+            int unsigned r;
+            int unsigned c;
+            window = $urandom_range(1);
+            r = (window ? 300 : 100) + $urandom_range(59);
+            c = (window ? 20 : 7) + BANKS * $urandom_range(COLS / BANKS - 1);
+            if (rx[b][bit_index(
+                    r, c
+                )] == tx[b][bit_index(
+                    r, c
+                )] && code_errors[b][r] < 3 && code_errors[b+1][c] < 3) begin
+              inject(b, r, c);
+            end
+          end
+        end
+        check_room_cover = 1'b1;
+        model_stream(nblocks);
+      end
       "gaps": begin
         nblocks = 6;
         for (int unsigned b = 0; b < nblocks; b++) begin
@@ -1183,12 +1387,22 @@ module tb_window;
       if (ev_veto == 0) fail("no decode was vetoed");
     end
     if (check_pressure) pressure_check();
-    if (model_mode) begin
+    if (has_cut) begin
       checks++;
       if (cut_state_hits != 1) fail($sformatf("the reset did not hit the %s state", cut_target));
       checks++;
       if (ev_snapshot != model_before_cut)
         fail($sformatf("events before the cut %p, reference %p", ev_snapshot, model_before_cut));
+      $display("before the reset %0d blocks drained in whole or part, %0d in the reference",
+               model_drained[0], tbw_model_drains(0));
+    end
+    if (check_room_cover) begin
+      checks++;
+      if (room_cover_hits == 0)
+        fail("no decision met a full queue with both earlier decisions in flight");
+      $display("a full queue with both earlier decisions in flight in %0d cycles", room_cover_hits);
+    end
+    if (model_mode) begin
       snapshot_events();
       checks++;
       if (ev_snapshot != model_after_cut) begin
@@ -1201,8 +1415,6 @@ module tb_window;
              "%0d blocks drained after the reset, reference %0d", model_drained[1], reference_drains
              ));
       end
-      $display("before the reset %0d blocks drained in whole or part, %0d in the reference",
-               model_drained[0], tbw_model_drains(0));
     end
     if (errors == 0 && checks != 0) $display("TEST PASSED (%0d checks)", checks);
     else $fatal(1, "TEST FAILED: %0d of %0d checks", errors, checks);
