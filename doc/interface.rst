@@ -267,6 +267,8 @@ Reset
 
 No port accepts a transfer while the logic behind it is in reset. A single cycle with ``i_rst_n`` low is a complete reset.
 
+Nothing that the receive path holds before a reset is used after it. The first frame released after a receive-path reset starts a new stream, as after a relock. Its staircase predecessor is taken as absent, so its own set is not decoded, its consistency check is skipped and the last rule of the list in `Payload output`_ applies, whether or not its header sets the stream-start field. Every later frame of the stream is decoded as usual.
+
 Reset timing
 ~~~~~~~~~~~~
 

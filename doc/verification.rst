@@ -258,6 +258,44 @@ Each case is a make target ``test-top-<case>``. The long throughput runs use ``T
 
 The design-review findings are covered as follows: 1 by ``full-rate``, ``bp-full`` and ``bp-937``, 2 by ``los-midframe`` and ``outer-burst``, 3 by ``circulant-bursts``, 4 by ``align-like`` and ``tx-align-like``, 5 by ``pass-budget``, 6 by ``los-relock``, 7 by the latency check of ``full-rate``, 8 by ``tx-restart`` and ``tx-cut``, 11 by ``crossing-decodes`` and 12 by ``gap-invariance`` and the AWGN runs of ``counters``.
 
+Window cases
+------------
+
+The window bench (``dv/units/window``, described in the staircase window note) also runs the cases below, which reset the window alone and cover the review of its queue input stage. Their expected drains and event counts come from the model's window (``bfec_window_push`` with the exact pass schedule), reached over DPI through ``dv/units/window/tb_window.c``. Every drained block is compared with the model's bit for bit, with its row-code syndromes and ``chk_skip``, and the event totals are compared at the end. Where a case also names outcomes per decode, those were worked by hand from the rules of the window note and are checked against the design through the commit stage's candidate bits.
+
+A reset case cuts the stream with ``i_rst_n`` low for exactly one cycle, in place of a row pair of the block that is arriving. In that cycle every input port carries a transfer (a block start, a done, an end of stream, two row syndromes, a tile row and a column group, all with random contents), and none of them may be taken. The cycle after it must show ``o_drain_valid`` low and every event port at zero. The blocks that left the window before the reset, and the rows of a block cut in mid-drain, are compared with a model run over the blocks before the cut. The event totals up to the start of the pass that the reset cuts are compared with the same run. Everything after the reset is compared with a second model run started fresh on the new stream. A case fails when the reset cycle does not hold the state it is meant to hit, which the bench reads from the assertion module bound into the window. These cases start from a random state of every flop of the window.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Case
+     - Drives
+     - Checks
+   * - ``reset-midpass``
+     - seven blocks with 200 random errors each, reset at τ = 60 of pass 6 while lane 1 decodes set 6, then a new stream of six blocks 40 cycles later
+     - at least one delta entry pending in a queue or its input stage during the reset cycle, all drains and events as the model
+   * - ``reset-commit``
+     - six blocks with 150 random errors each and two more errors in each of rows 0 to 2 of block 5, reset at τ = 123 of pass 5, the decision of codes ``(5, 0)`` to ``(5, 2)``, then a new stream whose first block has the header start flag, two cycles after the reset
+     - a committing decision in the reset cycle, all drains and events as the model
+   * - ``reset-newblock``
+     - seven blocks with 200 random errors each, reset at τ = 5 of pass 6, inside the column transfer of block 6 into the slot that block 7's row syndromes share, then the next block of the same transmitted stream, without a start mark, in the first cycle after the reset
+     - the new block is taken in that cycle and drained with ``chk_skip`` set, all drains and events as the model
+   * - ``stale-edges``
+     - the five pairs ``(4, k)`` and ``(3, x)`` that share ``B(3)[x][k]`` at each edge of the tracker's checks: ``(4, 432)`` decided at 107 against ``(3, 40)`` read at 110, ``(4, 420)`` at 105 against ``(3, 25)`` at 107, ``(4, 428)`` at 106 against ``(3, 26)`` at 107, ``(4, 507)`` at 122 and ``(4, 510)`` at 123 against ``(3, 5)`` and ``(3, 6)`` decided at 124. Three more errors in each row ``x`` of ``B(3)`` make ``(3, x)`` fail in pass 3, and codes of set 4 fix them early in pass 4
+     - every ``(3, x)`` stale in pass 4, every shared bit flipped once (20 flips), drains equal to the transmitted blocks and to the model
+   * - ``refuse-empty``
+     - errors at ``B(4)[0][1]``, ``[0][33]``, ``[0][65]`` and ``B(4)[1][97]``, four crossing targets in bank 1 in one decision with every queue empty
+     - ``(4, 0)`` commits and ``(4, 1)`` is refused at decision 21 of pass 4 and commits in pass 5, one refusal, drains equal to the transmitted blocks and to the model
+   * - ``refuse-leader``
+     - decision 23 of pass 4: ``(4, 10)`` with three targets in bank 3, ``(4, 11)`` with a fourth there and the first delta for ``(5, 40)``, ``(4, 12)`` with a second delta for ``(5, 40)``. Decision 25: the mirror, with ``(4, 21)`` leading ``(5, 41)`` and ``(4, 22)`` refused
+     - the refused decodes ``(4, 11)`` and ``(4, 22)`` leave no trace and commit in pass 5, the committing member's delta reaches ``(5, 40)`` and ``(5, 41)`` alone, 12 flips and two refusals, drains equal to the transmitted blocks and to the model
+   * - ``pressure-random``
+     - ten blocks whose errors lie in random rows of two windows of 60 rows, in the columns of bank 7 for one and bank 20 for the other
+     - the cover point ``c_full_queue_in_flight`` hit, refusals (465 with seed 22), flips and drains as the model
+
+Every window case also runs the bench assertion ``a_room_left``. With ``n`` entries in a bank's queue, ``a2`` inputs in its input stage and ``a1`` inputs being formed in a cycle, it requires ``dec(dec(dec(n) + a2) + a1) < 4``, so every decision has room for at least one input.
+
 Cover points
 ------------
 
@@ -284,6 +322,8 @@ The covergroups of the testbench module are sampled as follows.
    * - ``cg_apb``
      - every APB transfer
      - read or write crossed with the access type (RO, RW, W1C, CLR, unmapped) and ``PSLVERR``, and wait states (0, 1)
+
+The window bench has one cover property, ``c_full_queue_in_flight``: a cycle in which a bank's queue holds four entries while the inputs of both earlier decisions for that bank are still in flight. ``pressure-random`` fails unless it is hit.
 
 Running
 -------

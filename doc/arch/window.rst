@@ -298,6 +298,8 @@ Verification
 
 The bench ``dv/units/window/tb_window.sv`` builds blocks with the reference model's ``bfec_sc_encode`` over random information, injects errors, and drives the handoff contract with full-rate timing (optionally with gaps between row pairs). Row and column syndromes come from ``bfec_sc_syndrome``. Every drained block is compared with the expected block, the drained row-code syndromes are recomputed from the drained data of this and the previous block, and no reliable bit may differ from its received value.
 
+The cases that reset the window for one cycle in mid-pass and those of the review of the queue input stage compare every drain and the event totals with the model's window. They are listed in the test plan (Top-level verification, section "Window cases").
+
 .. list-table::
    :header-rows: 1
 
