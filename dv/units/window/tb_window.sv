@@ -279,7 +279,7 @@ module tb_window;
     end
     i_tile_valid <= 1'b1;
     i_tile.rel <= 1'b0;
-    i_tile.tile_row <= TILE_W'($urandom_range(BANKS - 1));
+    i_tile.tile_row <= TILE_W'($urandom_range(ROWS / TILE - 1));
     i_tile.bank <= tile_data;
     csyn_decoy = 1'b1;
     step();
@@ -374,7 +374,8 @@ module tb_window;
   longint got_syn[ROWS];
   bit got_chk_skip;
 
-  // Reference windows: 0 for the blocks before the cut, 1 for the new stream after it.
+  // Reference windows: 0 for the blocks before a cut, 1 for the stream after it or for the whole
+  // stream of a case without a cut.
   bit model_mode;
   bit has_cut;
   bit check_want;  // drained blocks must also equal the transmitted ones
@@ -385,7 +386,7 @@ module tb_window;
   longint ev_snapshot[5];
   bit after_cut;  // the cycle after the cut is being sampled
   int unsigned cut_state_hits = 0;
-  string cut_target;  // what the cut cycle must hold: "queued" or "commit"
+  string cut_target;  // what the cut cycle must hold: "queued", "commit" or "start"
 
   task automatic snapshot_events();
     ev_snapshot = '{ev_flips, ev_veto, ev_stale, ev_refused, ev_unreplayed};
@@ -441,7 +442,7 @@ module tb_window;
     checks++;
     seq = tbw_model_drain_info(m, n, skip);
     if (seq < 0) begin
-      fail($sformatf("segment %0d: drain %0d, the reference drained only %0d blocks", m, n, n));
+      fail($sformatf("segment %0d: drain %0d has no reference drain", m, n));
       return;
     end
     if (got_chk_skip != 1'(skip))
