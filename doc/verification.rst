@@ -294,6 +294,11 @@ A reset case cuts the stream with ``i_rst_n`` low for exactly one cycle, in plac
      - ten blocks whose errors lie in random rows of two windows of 60 rows, in the columns of bank 7 for one and bank 20 for the other
      - the cover point ``c_full_queue_in_flight`` hit, refusals (465 with seed 22), flips and drains as the model
 
+Some effects of a reset are not checked by these cases:
+
+- The event ports in the reset cycle itself, which still show the decisions of the cycle before. The bench samples nothing in that cycle.
+- A row syndrome held in a bank's one-entry register at the reset. In ``reset-newblock`` a leaked row would land in the slot of the new stream's first block, whose set is never decoded. The drained row-code syndromes of that block are compared with the model, but they show the leak only if the store adds a later row write to the entry rather than replacing it.
+
 Every window case also runs the bench assertion ``a_room_left``. With ``n`` entries in a bank's queue, ``a2`` inputs in its input stage and ``a1`` inputs being formed in a cycle, it requires ``dec(dec(dec(n) + a2) + a1) < 4``, so every decision has room for at least one input.
 
 Cover points
