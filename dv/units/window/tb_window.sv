@@ -686,6 +686,10 @@ module tb_window;
       '{510, 6}
   };
 
+  // FIVE INPUTS
+  localparam int unsigned FIVE_ROW_COLS[4] = '{10, 130, 250, 370};  // errors of B(2) row 100
+  localparam int unsigned FIVE_BLOCKER_COLS[3] = '{20, 140, 270};  // errors of B(3) row 370
+
   typedef enum int {
     OUT_COMMIT,
     OUT_REFUSED,
@@ -1235,6 +1239,35 @@ module tb_window;
         check_want = 1'b1;
         model_stream(nblocks);
       end
+      "refuse-five": begin
+        // Decision 41 of pass 4 gives bank 4 five inputs with every queue empty: the own
+        // deltas of (2, 100) on lane 0 and (4, 100) on lane 1, and three crossing targets of
+        // (4, 100). (4, 100) must be refused and commits in pass 5. (2, 100) holds four errors
+        // until pass 3 fixes three of them through set 3, and (3, 370), which shares the
+        // fourth, holds four until pass 4 fixes three through set 4, so (2, 100) first commits
+        // in pass 4.
+        nblocks = 8;
+        for (int unsigned b = 0; b < nblocks; b++) make_block(b, b == 0, 1'b0);
+        foreach (FIVE_ROW_COLS[k]) inject(2, 100, FIVE_ROW_COLS[k]);
+        foreach (FIVE_BLOCKER_COLS[k]) begin
+          inject(3, 370, FIVE_BLOCKER_COLS[k]);
+          pressure_want[pressure_key(4, 4, FIVE_BLOCKER_COLS[k])] = OUT_COMMIT;
+        end
+        for (int unsigned k = 0; k < 3; k++) begin
+          inject(4, 100, 4 + BANKS * k);
+          pressure_want[pressure_key(3, 3, FIVE_ROW_COLS[k])] = OUT_COMMIT;
+        end
+        pressure_want[pressure_key(4, 2, 100)] = OUT_COMMIT;
+        pressure_want[pressure_key(4, 4, 100)] = OUT_REFUSED;
+        pressure_want[pressure_key(5, 4, 100)] = OUT_COMMIT;
+        peak_bank = 4;
+        peak_want = 4;
+        check_pressure = 1'b1;
+        check_flips = 1'b1;
+        flips_expected = 10;
+        check_want = 1'b1;
+        model_stream(nblocks);
+      end
       "pressure-random": begin
         // Errors of each block in random rows of two windows of 60 rows, in the columns of
         // bank 7 for the first and bank 20 for the second, so that the row codes of a window
@@ -1407,7 +1440,7 @@ module tb_window;
       snapshot_events();
       checks++;
       if (ev_snapshot != model_after_cut) begin
-        fail($sformatf("events after the reset %p, reference %p", ev_snapshot, model_after_cut));
+        fail($sformatf("event totals %p, reference %p", ev_snapshot, model_after_cut));
       end
       reference_drains = tbw_model_drains(1);
       checks++;

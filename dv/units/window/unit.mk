@@ -4,7 +4,8 @@ WINDOW_TB_SO := $(WINDOW_BUILD)/libtb_window.so
 WINDOW_FILES := -f $(MACRO_F) -f rtl/common.f -f rtl/bch/bch.f -f rtl/window/window.f \
   dv/formal/window/commit_sva.sv dv/units/window/tb_window.sv
 WINDOW_CASES := clean correct fullrate stall veto burst shared staged queuefull tiles storm streams gaps reset pressure \
-  reset-midpass reset-commit reset-newblock stale-edges refuse-empty refuse-leader pressure-random
+  reset-midpass reset-commit reset-newblock stale-edges refuse-empty refuse-leader refuse-five \
+  pressure-random
 
 $(WINDOW_TB_SO): dv/units/window/tb_window.c $(MODEL_SO) $(MODEL_HDR)
 	@mkdir -p $(WINDOW_BUILD)
@@ -43,6 +44,7 @@ $(eval $(call window_test,stale-edges,19))
 $(eval $(call window_test,refuse-empty,20))
 $(eval $(call window_test,refuse-leader,21))
 $(eval $(call window_test,pressure-random,22))
+$(eval $(call window_test,refuse-five,23))
 
 # The proof harness of the delta queue, run in the simulator with random deltas.
 DQ_PROPS_FILES := rtl/common/bfec_pkg.sv rtl/common/bfec_gf_pkg.sv rtl/window/bfec_sc_win_pkg.sv \
