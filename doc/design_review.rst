@@ -241,7 +241,7 @@ The restructured commit decision and delta queues of the window were reviewed fr
 Queue input stage of the window
 -------------------------------
 
-The register stage in front of the delta queues and the room count that came with it (W4) were reviewed from the requirements and the window note alone. This review was made after the RTL of the input stage had been written, so it reads the plan of a design that already existed, and every case below with a test was run against that design. All of those cases pass on it. A fix marked open had not landed when this table was written.
+The register stage in front of the delta queues and the room count that came with it (W4) were reviewed from the requirements and the window note alone. This review was made after the RTL of the input stage had been written, so it reads the plan of a design that already existed, and every case below with a test was run against that design. All of those cases pass on it. No finding needed a change of the RTL, and the fixes are to the window note.
 
 .. list-table::
    :header-rows: 1
@@ -255,40 +255,40 @@ The register stage in front of the delta queues and the room count that came wit
    * - I1
      - A mark must outlive the read's clear for a delta decided at ``r - 1`` and must be in the bit that the decision reads at ``c - 1`` for a delta decided at ``c - 2``. The note gives no landing cycle that does both. In pass 4, ``(3, 26)`` read at 107 against ``(4, 428)`` decided at 106, and ``(3, 5)`` decided at 124 against ``(4, 507)`` decided at 122, would commit and flip their shared bit of ``B(3)`` a second time.
      - serious
-     - Open. The design finds every pair stale, so only the note's tracker rule is missing.
+     - The RTL already lets a mark win over the read's clear on the same edge and compares the bit read at ``c - 1`` with the marks of decision ``c - 2``. The tracker list of the stale rule now says so.
      - ``test-window-stale-edges`` (one pair at each of ``r - 3``, ``r - 2``, ``r - 1``, ``c - 2`` and ``c - 1``), ``a_sva_commit_reads_current`` in every window case
    * - I2
      - Figures from before the stage: the last first-half delta reaches set ``j-3`` at τ = 129, not 128, a stale code is decided by τ = 150, ``w`` is the store write rather than the queue write, and the last store write of a pass is at ``e + 27``.
      - spec
-     - Open. No behaviour depends on these figures, because the replay list is taken at τ = 190 and the drain reads from τ = 252.
+     - The note now gives 129 and 150, defines ``w`` as the store write, sets the end of a busy pass against the last store write and gives ``a_commit_not_queued`` the scope of the proof's property. No behaviour depended on the old figures.
      - none
    * - I3
      - One decision that brings four crossing targets to one bank refuses a decode with every queue empty (``(4, 1)`` after ``(4, 0)`` at decision 21 of pass 4), against the note's claim that a refusal needs four held entries.
      - spec
-     - Open. The rule is right and the claim is wrong.
+     - The note now gives both causes of a refusal (too little room left by inputs queued or in flight, or one decision that brings a bank more inputs than its room), with the empty-queue example. The refusal rate at pre-FEC BER 1e-2 was not measured.
      - ``test-window-refuse-empty``
    * - I4
      - Nothing showed that the room stays at one entry or more against a full queue. The commit proof stops at 8 cycles, before any queue fills, and the queue proof assumes the room.
      - minor
      - The window bench asserts in every cycle and bank that ``dec(dec(dec(n) + a2) + a1)`` is at most 3, and covers a decision that meets a full queue with the inputs of both earlier decisions in flight. No count-level proof was added.
-     - ``a_room_left`` in every window case, ``c_full_queue_in_flight`` and ``test-window-pressure-random`` (refusals and drains as the model)
+     - ``a_room_left`` in every window case, ``c_full_queue_in_flight`` and ``test-window-pressure-random`` (refusals and drains as the model), ``test-window-refuse-five`` (two own deltas and three crossing targets for one bank in one decision, which a later restructure of the commit stages accepted into an empty queue until the proof found it)
    * - I5
      - The note lets the proof issue a code again once its previous decision is a cycle old. A re-issue one cycle after the decision reads neither the queue nor the input stage and misses its own delta.
      - minor
-     - The harness already holds a code until two cycles after its decision, when its own delta is in the input stage. Only the note's sentence is loose. Open.
+     - The harness already holds a code until two cycles after its decision, when its own delta is in the input stage. The note now says so, and the harness is unchanged.
      - The commit proof at depth 11, which reaches the decision of a re-issue, passes in about 9 minutes (run outside CI). A copy of the harness that allows the re-issue one cycle after the decision fails ``a_commit_not_queued`` at step 9.
    * - I6
      - The reset list leaves out the event registers, the queue count and the row syndrome held in a bank's one-entry register, and does not say which events of the decisions around the reset appear.
      - spec
-     - Open. The design keeps the drain idle and every event port at zero from the cycle after the reset, and everything after it equals a fresh model.
+     - The reset list now holds the event registers (in the reset cycle the ports still show the decisions of the cycle before, and nothing of the decision made in the reset cycle appears), the held row syndrome, the queue count as the sum of the entries' valid bits, and the rule for the store's flags.
      - ``test-window-reset-midpass``, ``test-window-reset-commit``, ``test-window-reset-newblock``
    * - I7
      - A crossing input whose leader is refused while another member commits must be valid and carry the committed delta alone. The note gave the valid bit no rule.
      - spec
-     - Open. The design carries the committed member's delta in both orders of leader and member.
+     - The RTL already makes a crossing input valid when any member commits and gives it the XOR of the committing members' deltas. The note now says so.
      - ``test-window-refuse-leader``
    * - I8
      - The timing table gives two slack columns of opposite sign for the paths that the stage was added for and names neither as the sign-off.
      - spec
-     - Open.
+     - The note defines both columns and names the sign-off, the router's timing at both corners (``make pnr-<module>``), which has not been run for these parts.
      - none, a timing run

@@ -290,6 +290,9 @@ A reset case cuts the stream with ``i_rst_n`` low for exactly one cycle, in plac
    * - ``refuse-leader``
      - decision 23 of pass 4: ``(4, 10)`` with three targets in bank 3, ``(4, 11)`` with a fourth there and the first delta for ``(5, 40)``, ``(4, 12)`` with a second delta for ``(5, 40)``. Decision 25: the mirror, with ``(4, 21)`` leading ``(5, 41)`` and ``(4, 22)`` refused
      - the refused decodes ``(4, 11)`` and ``(4, 22)`` leave no trace and commit in pass 5, the committing member's delta reaches ``(5, 40)`` and ``(5, 41)`` alone, 12 flips and two refusals, drains equal to the transmitted blocks and to the model
+   * - ``refuse-five``
+     - decision 41 of pass 4 with every queue empty gives bank 4 five inputs: the own deltas of ``(2, 100)`` on lane 0 and ``(4, 100)`` on lane 1 and three crossing targets of ``(4, 100)``. Blockers keep ``(2, 100)`` from correcting its row of ``B(2)`` before pass 4
+     - ``(2, 100)`` commits and ``(4, 100)`` is refused, then commits in pass 5, no queue holds more than four entries, 10 flips and one refusal, drains equal to the transmitted blocks and to the model
    * - ``pressure-random``
      - ten blocks whose errors lie in random rows of two windows of 60 rows, in the columns of bank 7 for one and bank 20 for the other
      - the cover point ``c_full_queue_in_flight`` hit, refusals (465 with seed 22), flips and drains as the model
