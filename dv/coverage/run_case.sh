@@ -4,11 +4,16 @@ set -u
 name=$1
 shift
 cov=${COV_BUILD:-build/cov}
+mode=${COV_MODE:-run}
 mkdir -p "$cov/logs" "$cov/results" "$cov/dat" "$cov/times" "$cov/obj"
 log=$cov/logs/$name.log
 result=$cov/results/$name
 
 fail() {
+  if [ "$mode" = build ]; then
+    printf 'FAIL  %-40s %s (log %s)\n' "build for $name" "$1" "$2"
+    exit 0
+  fi
   echo fail >"$result"
   printf 'FAIL  %-40s %s (log %s)\n' "$name" "$1" "$2"
   tail -n 4 "$2" | sed 's/^/      /'
@@ -17,6 +22,7 @@ fail() {
 
 # Table and header checks run no simulation and measure nothing.
 if [ "${1:-}" != --sim ]; then
+  [ "$mode" = build ] && exit 0
   echo "no simulation, not run" >"$log"
   echo skip >"$result"
   printf 'SKIP  %-40s (no simulation)\n' "$name"
@@ -56,46 +62,116 @@ while [ $# -gt 0 ]; do
 done
 
 # BUILD
-# The first case of a bench builds it and later cases reuse the binary. The fragment
-# clears the marks before each run, and the lock serializes cases started in parallel.
-# Verilator joins its C++ files into one group per job unless told otherwise. With two
-# jobs the inner decoder would make two groups of about 80 MB, and gcc took over 17 GB for
-# one group of that size, so the count is fixed per bench (eight by default).
 obj=$cov/obj/$top
 build_log=$cov/logs/build-$top.log
 link=()
 for lib in "${libs[@]}"; do
   link+=("$lib" -LDFLAGS "-Wl,-rpath,$(dirname "$lib")")
 done
+# COV_VL_FLAGS is split on purpose, so that it can hold several options.
+# shellcheck disable=SC2206
+command=(verilator --cc --exe --main --timing --assert --coverage-line --coverage-user
+  --timescale 1ns/1ps --x-assign unique --x-initial unique
+  -Wno-fatal -Wno-lint -Wno-style ${COV_VL_FLAGS:-} dv/coverage/coverage.vlt
+  --top-module "$top" -Mdir "$obj" --output-groups "${COV_GROUPS:-8}"
+  "${sources[@]}" "${link[@]}")
+options="${command[*]} OPT_FAST=${COV_OPT:--O1}"
+
+# A build is reused while its options are the same and no file that Verilator read is newer.
+# The dependency file lists them after the colon, the Verilator binary included.
+stale() {
+  [ -f "$obj.built" ] || return 0
+  [ "$(cat "$obj.options" 2>/dev/null)" = "$options" ] || return 0
+  local file
+  for file in $(sed -e 's/^.*://' -e 's/\\$//' "$obj/V${top}__ver.d" 2>/dev/null || echo "$obj.missing"); do
+    [ "$file" -nt "$obj.built" ] && return 0
+    [ -e "$file" ] || return 0
+  done
+  return 1
+}
+
+# The C++ is compiled by a make that takes its jobs from the job server of the calling make,
+# so that builds and cases share one job count. Of the caller's flags it gets only those.
+compile_flags=()
+for word in ${MAKEFLAGS:-}; do
+  case $word in
+    --) break ;;
+    -j* | --jobserver-auth=* | --jobserver-fds=*) compile_flags+=("$word") ;;
+  esac
+done
+if [ ${#compile_flags[@]} -eq 0 ]; then
+  compile_flags=(-j"${COV_BUILD_JOBS:-2}")
+fi
+
+# Verilator's runtime objects come out the same for every bench that compiles them with the
+# same command, so each is compiled once and copied into the benches that need it.
+share_runtime() {
+  local object key missing=() kept=()
+  mkdir -p "$cov/runtime"
+  exec 8>"$cov/runtime/lock"
+  flock 8
+  for object in $(sed -n '/^VM_GLOBAL_/,/^$/{/^VM_GLOBAL_/d;s/[[:space:]\\]//g;/./s/$/.o/p}' "$obj/V${top}_classes.mk"); do
+    key=$({
+      verilator --version
+      MAKEFLAGS= MAKEOVERRIDES= make -s -n -B -C "$obj" -f "V$top.mk" OPT_GLOBAL=-O1 "$object"
+    } | sha1sum | cut -c1-16)
+    if [ -f "$cov/runtime/${object%.o}-$key.o" ]; then
+      cp "$cov/runtime/${object%.o}-$key.o" "$obj/$object" || return 1
+      touch "$obj/$object"
+      kept+=("$object")
+    else
+      missing+=("$object:$key")
+    fi
+  done
+  if [ ${#missing[@]} -gt 0 ]; then
+    MAKEFLAGS="${compile_flags[*]}" MAKEOVERRIDES= make -C "$obj" -f "V$top.mk" OPT_GLOBAL=-O1 \
+      "${missing[@]%%:*}" >>"$build_log" 2>&1 || return 1
+    for object in "${missing[@]}"; do
+      cp "$obj/${object%%:*}" "$cov/runtime/${object%%.o:*}-${object##*:}.o" || return 1
+    done
+  fi
+  echo "runtime objects copied: ${kept[*]:-none}, compiled: ${missing[*]%%:*}" >>"$build_log"
+  flock -u 8
+}
+
 timer=()
 if [ -x /usr/bin/time ]; then
   timer=(/usr/bin/time -f 'peak memory %M kB' -a -o "$build_log")
 fi
 
+# The first case of a bench builds it, and the lock holds back cases started beside it.
 exec 9>"$obj.lock"
 flock 9
 if [ -f "$obj.failed" ]; then
   echo "build of $top failed earlier in this run" >"$log"
   fail "build of $top" "$build_log"
 fi
-if [ ! -f "$obj.built" ]; then
+if stale; then
+  rm -f "$obj.built" "$obj.options"
   start=$(date +%s)
-  echo "verilator, optimization ${COV_OPT:--O1}, ${COV_BUILD_JOBS:-2} jobs, ${COV_GROUPS:-8} groups" >"$build_log"
-  # COV_VL_FLAGS is split on purpose, so that it can hold several options.
-  # shellcheck disable=SC2086
-  if ! "${timer[@]}" verilator --binary --timing --assert --coverage-line --coverage-user \
-    --timescale 1ns/1ps --x-assign unique --x-initial unique \
-    -Wno-fatal -Wno-lint -Wno-style ${COV_VL_FLAGS:-} dv/coverage/coverage.vlt \
-    --top-module "$top" -Mdir "$obj" --build-jobs "${COV_BUILD_JOBS:-2}" --output-groups "${COV_GROUPS:-8}" \
-    -MAKEFLAGS "OPT_FAST=${COV_OPT:--O1} OPT_GLOBAL=-O1" \
-    "${sources[@]}" "${link[@]}" >>"$build_log" 2>&1; then
+  echo "verilator, optimization ${COV_OPT:--O1}, ${COV_GROUPS:-8} groups, make ${compile_flags[*]}" >"$build_log"
+  if ! "${timer[@]}" "${command[@]}" >>"$build_log" 2>&1; then
     touch "$obj.failed"
     fail "build of $top" "$build_log"
   fi
-  echo $(($(date +%s) - start)) >"$cov/times/build-$top"
+  verilated=$(date +%s)
+  if ! share_runtime; then
+    touch "$obj.failed"
+    fail "runtime objects for $top" "$build_log"
+  fi
+  if ! MAKEFLAGS="${compile_flags[*]}" MAKEOVERRIDES= "${timer[@]}" make -C "$obj" -f "V$top.mk" \
+    OPT_FAST="${COV_OPT:--O1}" OPT_GLOBAL=-O1 >>"$build_log" 2>&1; then
+    touch "$obj.failed"
+    fail "build of $top" "$build_log"
+  fi
+  end=$(date +%s)
+  echo "$((end - start))" >"$cov/times/build-$top"
+  echo "verilator $((verilated - start)) s, C++ $((end - verilated)) s" >>"$build_log"
+  echo "$options" >"$obj.options"
   touch "$obj.built"
 fi
 flock -u 9
+[ "$mode" = build ] && exit 0
 
 # RUN
 # Verilator seeds $urandom and the random initial state from +verilator+seed.

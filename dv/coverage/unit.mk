@@ -3,14 +3,20 @@
 # the unit fragments with RUN and the simulator macros replaced by the coverage runner, so
 # every case keeps its own seed, file lists, DPI libraries and plusargs.
 COV_BUILD := $(BUILD)/cov
-COV_BENCHES := framer ldpc handoff bch window outer out regs tx top
+COV_BENCHES := top framer ldpc window handoff bch outer out regs tx
 COV_UNITS ?= $(COV_BENCHES)
 COV_SKIP := test-regs-header
 COV_CASES ?=
 COV_TARGET := 90
 COV_EXCLUDE := dv/coverage/exclusions.txt
-COV_BUILD_JOBS ?= $(shell nproc)
-COV_RUN_JOBS ?= $(shell nproc)
+
+# One job per core, and at most one per 4 GB of available memory, because the largest
+# compiler process of a bench build takes 3.9 GB. Builds and cases share these jobs.
+COV_JOB_KB := 4194304
+ifndef COV_JOBS
+COV_JOBS := $(shell awk -v cores=$$(nproc) '/^MemAvailable:/ { jobs = int($$2 / $(COV_JOB_KB)); \
+  if (jobs > cores) jobs = cores; if (jobs < 1) jobs = 1; print jobs }' /proc/meminfo)
+endif
 
 # At -O1 gcc spends 10 minutes on the inner decoder (158 MB of C++) and 19 on the window,
 # whose DPI copy-back of a whole block is one statement per bit. Unoptimized, they build in
@@ -24,31 +30,29 @@ COV_OPT_top := -O0
 COV_GROUPS_top := 16
 
 cov_cases = $(filter-out $(COV_SKIP),$(filter $(or $(COV_CASES),%),$(filter test-$(1)-%,$(TEST_TARGETS))))
+cov_all_cases = $(foreach unit,$(1),$(call cov_cases,$(unit)))
 
-COV_MAKE = $(MAKE) --no-print-directory -k -j$(COV_RUN_JOBS) RUN=dv/coverage/run_case.sh \
+COV_MAKE = $(MAKE) --no-print-directory -k -j$(COV_JOBS) -f Makefile -f dv/coverage/benches.mk \
+  COV_BUILD=$(COV_BUILD) RUN=dv/coverage/run_case.sh \
   'sim_run=--sim $$(1) $$(2) $$(3)' 'sim_dpi=$$(1)' 'sim_random_state=+verilator+rand+reset+2'
 
 COV_ALL_UNITS := $(sort $(COV_BENCHES) $(COV_UNITS))
 
 .PHONY: coverage coverage-report $(addprefix coverage-,$(COV_ALL_UNITS))
 
-# Units run one after another, so that at most one bench is translated and compiled at a time.
+# RUNS
 coverage:
-	@rm -rf $(COV_BUILD)/results $(COV_BUILD)/dat $(COV_BUILD)/times $(COV_BUILD)/obj/*.built \
-	  $(COV_BUILD)/obj/*.failed
+	@rm -rf $(COV_BUILD)/results $(COV_BUILD)/dat $(COV_BUILD)/times $(COV_BUILD)/obj/*.failed
 	@mkdir -p $(COV_BUILD)
+	@echo "coverage: $(words $(call cov_all_cases,$(COV_UNITS))) cases, $(COV_JOBS) jobs"
 	@start=$$(date +%s); \
-	for unit in $(COV_UNITS); do \
-	  $(MAKE) --no-print-directory coverage-$$unit || true; \
-	done; \
+	$(COV_MAKE) $(call cov_all_cases,$(COV_UNITS)) || true; \
 	echo $$(($$(date +%s) - start)) >$(COV_BUILD)/wall_seconds
 	@$(MAKE) --no-print-directory coverage-report
 
 $(addprefix coverage-,$(COV_ALL_UNITS)): coverage-%:
-	@echo "coverage: $* ($(words $(call cov_cases,$*)) cases)"
-	@export COV_BUILD=$(COV_BUILD) COV_BUILD_JOBS=$(COV_BUILD_JOBS) COV_OPT=$(or $(COV_OPT_$*),-O1) \
-	  COV_GROUPS=$(or $(COV_GROUPS_$*),8); \
-	  $(COV_MAKE) $(call cov_cases,$*)
+	@echo "coverage: $* ($(words $(call cov_cases,$*)) cases, $(COV_JOBS) jobs)"
+	@$(COV_MAKE) $(call cov_cases,$*)
 
 coverage-report:
 	@python3 dv/coverage/report.py --build $(COV_BUILD) --exclude $(COV_EXCLUDE) \
