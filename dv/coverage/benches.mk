@@ -8,7 +8,7 @@ define cov_bench
 cov-build-$(1):
 	+@COV_MODE=build $$(MAKE) --no-print-directory $(firstword $(call cov_cases,$(1)))
 $(call cov_cases,$(1)): cov-build-$(1)
-$(call cov_cases,$(1)) cov-build-$(1): export COV_OPT := $(or $(COV_OPT_$(1)),-O1)
+$(call cov_cases,$(1)) cov-build-$(1): export COV_OPT := $(or $(COV_OPT_$(1)),$(COV_OPT))
 $(call cov_cases,$(1)) cov-build-$(1): export COV_GROUPS := $(or $(COV_GROUPS_$(1)),8)
 endef
 

@@ -463,7 +463,36 @@ def read_times(build):
     if os.path.exists(wall):
         with open(wall, encoding="utf-8") as handle:
             lines.append(f"  make coverage, builds and runs {handle.read().strip():>5}")
+    lines.extend(read_cpu(build))
     return lines
+
+
+# Each file holds one line per timed command: peak memory in kB, user and system seconds.
+def read_cpu(build):
+    cpu_dir = os.path.join(build, "cpu")
+    if not os.path.isdir(cpu_dir):
+        return []
+    builds = 0.0
+    runs = 0.0
+    peak = 0
+    for name in sorted(os.listdir(cpu_dir)):
+        with open(os.path.join(cpu_dir, name), encoding="utf-8") as handle:
+            for text in handle:
+                fields = text.split()
+                if len(fields) != 3:
+                    continue
+                seconds = float(fields[1]) + float(fields[2])
+                if name.startswith("build-"):
+                    builds += seconds
+                    peak = max(peak, int(fields[0]))
+                else:
+                    runs += seconds
+    return [
+        "CPU time (s)",
+        f"  all builds {builds:>24.0f}",
+        f"  all case runs {runs:>21.0f}",
+        f"  largest build process {peak / 1048576:>13.1f} GB",
+    ]
 
 
 if __name__ == "__main__":

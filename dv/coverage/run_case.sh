@@ -5,7 +5,7 @@ name=$1
 shift
 cov=${COV_BUILD:-build/cov}
 mode=${COV_MODE:-run}
-mkdir -p "$cov/logs" "$cov/results" "$cov/dat" "$cov/times" "$cov/obj"
+mkdir -p "$cov/logs" "$cov/results" "$cov/dat" "$cov/times" "$cov/cpu" "$cov/obj"
 log=$cov/logs/$name.log
 result=$cov/results/$name
 
@@ -124,8 +124,8 @@ share_runtime() {
     fi
   done
   if [ ${#missing[@]} -gt 0 ]; then
-    MAKEFLAGS="${compile_flags[*]}" MAKEOVERRIDES= make -C "$obj" -f "V$top.mk" OPT_GLOBAL=-O1 \
-      "${missing[@]%%:*}" >>"$build_log" 2>&1 || return 1
+    MAKEFLAGS="${compile_flags[*]}" MAKEOVERRIDES= "${timer[@]}" make -C "$obj" -f "V$top.mk" \
+      OPT_GLOBAL=-O1 "${missing[@]%%:*}" >>"$build_log" 2>&1 || return 1
     for object in "${missing[@]}"; do
       cp "$obj/${object%%:*}" "$cov/runtime/${object%%.o:*}-${object##*:}.o" || return 1
     done
@@ -134,9 +134,12 @@ share_runtime() {
   flock -u 8
 }
 
+# Peak memory in kB, then user and system CPU seconds, one line per timed command.
 timer=()
+run_timer=()
 if [ -x /usr/bin/time ]; then
-  timer=(/usr/bin/time -f 'peak memory %M kB' -a -o "$build_log")
+  timer=(/usr/bin/time -f '%M %U %S' -a -o "$cov/cpu/build-$top")
+  run_timer=(/usr/bin/time -f '%M %U %S' -o "$cov/cpu/$name")
 fi
 
 # The first case of a bench builds it, and the lock holds back cases started beside it.
@@ -147,7 +150,7 @@ if [ -f "$obj.failed" ]; then
   fail "build of $top" "$build_log"
 fi
 if stale; then
-  rm -f "$obj.built" "$obj.options"
+  rm -f "$obj.built" "$obj.options" "$cov/cpu/build-$top"
   start=$(date +%s)
   echo "verilator, optimization ${COV_OPT:--O1}, ${COV_GROUPS:-8} groups, make ${compile_flags[*]}" >"$build_log"
   if ! "${timer[@]}" "${command[@]}" >>"$build_log" 2>&1; then
@@ -167,6 +170,10 @@ if stale; then
   end=$(date +%s)
   echo "$((end - start))" >"$cov/times/build-$top"
   echo "verilator $((verilated - start)) s, C++ $((end - verilated)) s" >>"$build_log"
+  if [ -f "$cov/cpu/build-$top" ]; then
+    awk '{ peak = $1 > peak ? $1 : peak; cpu += $2 + $3 }
+      END { printf "peak memory %d kB, CPU %d s\n", peak, cpu }' "$cov/cpu/build-$top" >>"$build_log"
+  fi
   echo "$options" >"$obj.options"
   touch "$obj.built"
 fi
@@ -178,7 +185,7 @@ flock -u 9
 dat=$cov/dat/$name.dat
 rm -f "$dat"
 start=$(date +%s)
-"$obj/V$top" +verilator+seed+"$seed" +verilator+coverage+file+"$dat" "${plusargs[@]}" >"$log" 2>&1
+"${run_timer[@]}" "$obj/V$top" +verilator+seed+"$seed" +verilator+coverage+file+"$dat" "${plusargs[@]}" >"$log" 2>&1
 rc=$?
 secs=$(($(date +%s) - start))
 echo "$secs" >"$cov/times/$name"

@@ -18,12 +18,12 @@ COV_JOBS := $(shell awk -v cores=$$(nproc) '/^MemAvailable:/ { jobs = int($$2 / 
   if (jobs > cores) jobs = cores; if (jobs < 1) jobs = 1; print jobs }' /proc/meminfo)
 endif
 
-# At -O1 gcc spends 10 minutes on the inner decoder (158 MB of C++) and 19 on the window,
-# whose DPI copy-back of a whole block is one statement per bit. Unoptimized, they build in
-# 3 to 5 minutes and every case still runs in under a minute.
-COV_OPT_ldpc := -O0
-COV_OPT_window := -O0
-COV_OPT_top := -O0
+# Benches compile unoptimized, which halves their build and leaves every case but the framer's
+# under a minute. At -O1 gcc took 10 minutes on the inner decoder (158 MB of C++) and 19 on
+# the window, whose DPI copy-back of a whole block is one statement per bit. The framer's
+# hold case runs 1,000 frames, so that bench keeps -O1.
+COV_OPT := -O0
+COV_OPT_framer := -O1
 
 # The top-level testbench makes about 250 MB of C++. In eight groups one gcc process took
 # over 8 GB, so it is compiled in sixteen.
@@ -42,7 +42,8 @@ COV_ALL_UNITS := $(sort $(COV_BENCHES) $(COV_UNITS))
 
 # RUNS
 coverage:
-	@rm -rf $(COV_BUILD)/results $(COV_BUILD)/dat $(COV_BUILD)/times $(COV_BUILD)/obj/*.failed
+	@rm -rf $(COV_BUILD)/results $(COV_BUILD)/dat $(COV_BUILD)/times $(COV_BUILD)/cpu \
+	  $(COV_BUILD)/obj/*.failed
 	@mkdir -p $(COV_BUILD)
 	@echo "coverage: $(words $(call cov_all_cases,$(COV_UNITS))) cases, $(COV_JOBS) jobs"
 	@start=$$(date +%s); \
