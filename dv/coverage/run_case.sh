@@ -181,6 +181,16 @@ flock -u 9
 [ "$mode" = build ] && exit 0
 
 # RUN
+# At most COV_RUN_JOBS cases simulate at once, each holding one of as many slot locks.
+slots=${COV_RUN_JOBS:-1000}
+while :; do
+  for ((slot = 0; slot < slots; slot++)); do
+    exec 7>"$cov/obj/run-slot-$slot.lock"
+    flock -n 7 && break 2
+  done
+  sleep 1
+done
+
 # Verilator seeds $urandom and the random initial state from +verilator+seed.
 dat=$cov/dat/$name.dat
 rm -f "$dat"

@@ -18,6 +18,10 @@ COV_JOBS := $(shell awk -v cores=$$(nproc) '/^MemAvailable:/ { jobs = int($$2 / 
   if (jobs > cores) jobs = cores; if (jobs < 1) jobs = 1; print jobs }' /proc/meminfo)
 endif
 
+# Cases simulated at once, within the jobs above. A lower count leaves room for other work
+# on a shared machine.
+COV_RUN_JOBS ?= $(COV_JOBS)
+
 # Benches compile unoptimized, which halves their build and leaves every case but the framer's
 # under a minute. At -O1 gcc took 10 minutes on the inner decoder (158 MB of C++) and 19 on
 # the window, whose DPI copy-back of a whole block is one statement per bit. The framer's
@@ -33,7 +37,7 @@ cov_cases = $(filter-out $(COV_SKIP),$(filter $(or $(COV_CASES),%),$(filter test
 cov_all_cases = $(foreach unit,$(1),$(call cov_cases,$(unit)))
 
 COV_MAKE = $(MAKE) --no-print-directory -k -j$(COV_JOBS) -f Makefile -f dv/coverage/benches.mk \
-  COV_BUILD=$(COV_BUILD) RUN=dv/coverage/run_case.sh \
+  COV_BUILD=$(COV_BUILD) COV_RUN_JOBS=$(COV_RUN_JOBS) RUN=dv/coverage/run_case.sh \
   'sim_run=--sim $$(1) $$(2) $$(3)' 'sim_dpi=$$(1)' 'sim_random_state=+verilator+rand+reset+2'
 
 COV_ALL_UNITS := $(sort $(COV_BENCHES) $(COV_UNITS))
