@@ -150,6 +150,10 @@ if [ -f "$obj.failed" ]; then
   fail "build of $top" "$build_log"
 fi
 if stale; then
+  # Make does not see a change of compiler options, so the objects of other options go.
+  if [ "$(cat "$obj.options" 2>/dev/null)" != "$options" ]; then
+    rm -rf "$obj"
+  fi
   rm -f "$obj.built" "$obj.options" "$cov/cpu/build-$top"
   start=$(date +%s)
   echo "verilator, optimization ${COV_OPT:--O1}, ${COV_GROUPS:-8} groups, make ${compile_flags[*]}" >"$build_log"
