@@ -4,16 +4,11 @@ set -u
 name=$1
 shift
 cov=${COV_BUILD:-build/cov}
-mode=${COV_MODE:-run}
 mkdir -p "$cov/logs" "$cov/results" "$cov/dat" "$cov/times" "$cov/cpu" "$cov/obj"
 log=$cov/logs/$name.log
 result=$cov/results/$name
 
 fail() {
-  if [ "$mode" = build ]; then
-    printf 'FAIL  %-40s %s (log %s)\n' "build for $name" "$1" "$2"
-    exit 0
-  fi
   echo fail >"$result"
   printf 'FAIL  %-40s %s (log %s)\n' "$name" "$1" "$2"
   tail -n 4 "$2" | sed 's/^/      /'
@@ -22,7 +17,6 @@ fail() {
 
 # Table and header checks run no simulation and measure nothing.
 if [ "${1:-}" != --sim ]; then
-  [ "$mode" = build ] && exit 0
   echo "no simulation, not run" >"$log"
   echo skip >"$result"
   printf 'SKIP  %-40s (no simulation)\n' "$name"
@@ -182,7 +176,6 @@ if stale; then
   touch "$obj.built"
 fi
 flock -u 9
-[ "$mode" = build ] && exit 0
 
 # RUN
 # At most COV_RUN_JOBS cases simulate at once, each holding one of as many slot locks.
