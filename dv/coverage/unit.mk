@@ -36,9 +36,22 @@ COV_GROUPS_top := 16
 cov_cases = $(filter-out $(COV_SKIP),$(filter $(or $(COV_CASES),%),$(filter test-$(1)-%,$(TEST_TARGETS))))
 cov_all_cases = $(foreach unit,$(1),$(call cov_cases,$(unit)))
 
-COV_MAKE = $(MAKE) --no-print-directory -k -j$(COV_JOBS) -f Makefile -f dv/coverage/benches.mk \
-  COV_BUILD=$(COV_BUILD) COV_RUN_JOBS=$(COV_RUN_JOBS) RUN=dv/coverage/run_case.sh \
+COV_VARS = COV_BUILD=$(COV_BUILD) COV_RUN_JOBS=$(COV_RUN_JOBS) RUN=dv/coverage/run_case.sh \
   'sim_run=--sim $$(1) $$(2) $$(3)' 'sim_dpi=$$(1)' 'sim_random_state=+verilator+rand+reset+2'
+COV_MAKE = $(MAKE) --no-print-directory -k -j$(COV_JOBS) -f Makefile -f dv/coverage/benches.mk $(COV_VARS)
+
+# $(call cov_run,CASES)
+# A dry run gives the testbench of every case. The first case of each testbench builds it and
+# the other cases of that testbench wait for it, so that no job sits on the build lock. The
+# libraries the cases need are built first, with a runner that does nothing, and the cases
+# that build go ahead of the others, the top level's first.
+cov_run = mkdir -p $(COV_BUILD) && \
+  $(MAKE) --no-print-directory -n $(COV_VARS) $(1) | awk '$$1 ~ /run_case\.sh$$/ && $$3 == "--sim" { \
+    if ($$4 in first) print "test-" $$2 ": test-" first[$$4]; \
+    else { first[$$4] = $$2; builders = builders " test-" $$2 } } \
+    END { print "COV_BUILDERS :=" builders }' >$(COV_BUILD)/order.mk && \
+  $(COV_MAKE) RUN=true $(1) && \
+  $(COV_MAKE) $$(sed -n 's/^COV_BUILDERS :=//p' $(COV_BUILD)/order.mk) $(1)
 
 COV_ALL_UNITS := $(sort $(COV_BENCHES) $(COV_UNITS))
 
@@ -51,13 +64,13 @@ coverage:
 	@mkdir -p $(COV_BUILD)
 	@echo "coverage: $(words $(call cov_all_cases,$(COV_UNITS))) cases, $(COV_JOBS) jobs"
 	@start=$$(date +%s); \
-	$(COV_MAKE) $(call cov_all_cases,$(COV_UNITS)) || true; \
+	$(call cov_run,$(call cov_all_cases,$(COV_UNITS))) || true; \
 	echo $$(($$(date +%s) - start)) >$(COV_BUILD)/wall_seconds
 	@$(MAKE) --no-print-directory coverage-report
 
 $(addprefix coverage-,$(COV_ALL_UNITS)): coverage-%:
 	@echo "coverage: $* ($(words $(call cov_cases,$*)) cases, $(COV_JOBS) jobs)"
-	@$(COV_MAKE) $(call cov_cases,$*)
+	@$(call cov_run,$(call cov_cases,$*))
 
 coverage-report:
 	@python3 dv/coverage/report.py --build $(COV_BUILD) --exclude $(COV_EXCLUDE) \
