@@ -5,7 +5,9 @@
 COV_BUILD := $(BUILD)/cov
 COV_BENCHES := top framer ldpc window handoff bch outer out regs tx
 COV_UNITS ?= $(COV_BENCHES)
-COV_SKIP := test-regs-header
+# The header check runs no simulation, and x-start checks that the control outputs start
+# unknown, which a two-state simulator cannot show.
+COV_SKIP := test-regs-header test-top-x-start
 COV_CASES ?=
 COV_TARGET := 90
 COV_EXCLUDE := dv/coverage/exclusions.txt
