@@ -24,8 +24,8 @@ endif
 # on a shared machine.
 COV_RUN_JOBS ?= $(COV_JOBS)
 
-# Benches compile unoptimized, which halves their build and leaves every case but the framer's
-# under a minute. At -O1 gcc took 10 minutes on the inner decoder (158 MB of C++) and 19 on
+# Benches compile unoptimized, which halves their build and leaves every unit case but the
+# framer's under a minute of CPU time. At -O1 gcc took 10 minutes on the inner decoder (158 MB of C++) and 19 on
 # the window, whose DPI copy-back of a whole block is one statement per bit. The framer's
 # hold case runs 1,000 frames, so that bench keeps -O1.
 COV_OPT := -O0
