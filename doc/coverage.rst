@@ -1,20 +1,28 @@
 Coverage
 ========
 
-Line and branch coverage of the RTL is measured with Verilator, because the simulator that runs the tests counts neither. ``make coverage`` builds every unit bench and the top-level testbench under Verilator with coverage on, runs the same cases as ``make test``, merges the results and reports the lines and branches of ``rtl/`` per unit and in total, with the bins of the test plan's cover points. The target is 90% of the lines and 90% of the branches of every unit and of the whole RTL, and a missed target fails the make target. The tools that run each step are listed in ``tools/README.rst``.
+Line and branch coverage of the RTL is measured with Verilator, because the simulator that runs the tests counts neither. ``make coverage`` builds every unit bench and the top-level testbench under Verilator with coverage on, runs the same cases as ``make test``, merges the results and reports the lines and branches of ``rtl/`` per unit and in total, with the bins of the test plan's cover points. The target is 90% of the lines and 90% of the branches of every unit and of the whole RTL, and a missed target fails the make target. It is the ``coverage`` step of ``.ci/run``, run before the test suite. The tools that run each step are listed in ``tools/README.rst``.
 
 Measurement
 -----------
 
-The fragments ``dv/units/<unit>/unit.mk`` and ``dv/tb/unit.mk`` stay the only description of the cases. ``make coverage`` calls their ``test-<unit>-<case>`` targets in a sub-make, with ``RUN`` set to ``dv/coverage/run_case.sh`` and the simulator macros of the make include redefined, so that the runner receives the top, the seed, the file lists, the DPI libraries and the plusargs of each case. A case added to a fragment is measured with no change here. Table and header checks, which run no simulation, are skipped (``test-regs-header``).
+The fragments ``dv/units/<unit>/unit.mk`` and ``dv/tb/unit.mk`` stay the only description of the cases. ``make coverage`` calls their ``test-<unit>-<case>`` targets in a sub-make, with ``RUN`` set to ``dv/coverage/run_case.sh`` and the simulator macros of the make include redefined, so that the runner receives the top, the seed, the file lists, the DPI libraries and the plusargs of each case. A case added to a fragment is measured with no change here. The header check, which runs no simulation, and ``x-start``, which needs a four-state start, are left out (``COV_SKIP``).
 
-The benches are taken one after another, so that at most one is compiled at a time, and the cases of a bench run in parallel (``COV_RUN_JOBS``). For each bench the first case builds it once while the others wait:
+Builds and jobs
+~~~~~~~~~~~~~~~
 
-- ``verilator --binary --timing --assert --coverage-line --coverage-user``, with ``--timescale 1ns/1ps`` as for the simulator,
-- ``dv/coverage/coverage.vlt``, which switches coverage off for everything under ``dv/`` and for the macro models, so that only the RTL carries points (covergroups keep theirs),
-- the DPI libraries linked into the binary, since Verilator loads none at run time,
-- C++ at ``-O1``, or ``-O0`` for the inner decoder, the window and the top level. At ``-O1`` the window took 19 minutes, most of it in one gcc process on the copy-back of a 262,144-element DPI array, and the inner decoder 10 minutes. At ``-O0`` they take 3 to 5 minutes, and every passing case still runs in under a minute,
-- the C++ files joined into a fixed number of groups whatever the number of jobs, eight by default and sixteen for the top level. Verilator otherwise makes one group per job, and with two jobs the 158 MB of C++ of the inner decoder would be compiled as two files of about 80 MB. A group of that size took over 17 GB in one gcc process, and one of the eight groups of the top level (250 MB of C++) over 8 GB.
+Every bench is built and every case is run by one sub-make with one job count (``COV_JOBS``). It is the number of cores, but at most one job per 4 GB of available memory, because the largest compiler process of a bench build takes up to 3.9 GB. ``COV_RUN_JOBS`` caps the cases that simulate at once within those jobs, and equals ``COV_JOBS`` by default. The step runs as follows:
+
+- A dry run of the sub-make gives the testbench of every case, and ``build/cov/order.mk`` makes every case wait for the first case of its testbench. That case builds the testbench, so no job waits on a build lock.
+- The libraries the cases link (the model, the DPI wrappers of the benches) are built next by the same targets with a runner that does nothing, so that they are built once.
+- The cases that build go first, the top level's first, because its build is the longest. The other cases follow as their testbench is ready, so unit cases run while the top level compiles.
+
+A build runs ``verilator --cc --exe --main --timing --assert --coverage-line --coverage-user``, with ``--timescale 1ns/1ps`` as for the simulator, ``dv/coverage/coverage.vlt`` (coverage off for everything under ``dv/`` and for the macro models, so that only the RTL carries points and the covergroups keep theirs) and the DPI libraries linked into the binary, since Verilator loads none at run time. The C++ is then compiled by a make that takes its jobs from the job server of the sub-make, so builds and cases never run more processes than ``COV_JOBS`` together. Other choices:
+
+- The C++ is compiled at ``-O0``, except the framer bench at ``-O1``, whose hold case runs 1,000 frames. At ``-O1`` gcc took 10 minutes on the inner decoder (158 MB of C++) and 19 on the window, whose DPI copy-back of a whole block is one statement per bit.
+- The C++ files are joined into a fixed number of groups, eight by default and sixteen for the top level (270 MB of C++). Verilator otherwise makes one group per job, and a group of 80 MB took over 17 GB in one gcc process.
+- Verilator's runtime objects (``verilated.o`` and the like) are the same for every bench that compiles them with the same command. Each is compiled once and copied into the other benches (``build/cov/runtime``).
+- A bench is built again only when its Verilator options changed or a file Verilator read is newer than the build, and a change of options starts from an empty folder, because make does not see compiler options. ``make coverage`` builds nothing when nothing changed.
 
 Each case then runs with ``+verilator+seed+<seed>``, the seed of its make target. A case that the fragment starts from a random initial state gets ``+verilator+rand+reset+2``, which randomizes every variable of the build, not only the flops below the design. Note that the ``$urandom`` streams of the two simulators differ for the same seed, so a case under Verilator is another random sample of the same test. The framer bench draws its stimulus in C from ``+SEED`` and is the same in both.
 
@@ -51,16 +59,14 @@ Outputs
    * - ``rtl.dat``, ``rtl.info``
      - the merged points of the RTL, and the same in lcov form
    * - ``logs/``
-     - one log per bench build (with its peak memory) and per case
+     - one log per bench build (with its time, peak memory and CPU time) and per case
 
-Variables of the make target: ``COV_UNITS`` (the benches, every unit bench and ``top`` by default), ``COV_CASES`` (a subset of test targets, for example ``COV_CASES=test-top-noise-free``), ``COV_BUILD_JOBS`` (C++ jobs, ``nproc`` by default), ``COV_RUN_JOBS`` (cases run at once, ``nproc`` by default) and ``COV_VL_FLAGS`` (extra Verilator options, for example ``--coverage-expr``). ``make coverage-<bench>`` builds and runs one bench without the report.
+Variables of the make target: ``COV_UNITS`` (the benches, every unit bench and ``top`` by default), ``COV_CASES`` (a subset of test targets, for example ``COV_CASES=test-top-noise-free``), ``COV_JOBS`` (jobs for builds and cases), ``COV_RUN_JOBS`` (cases simulated at once) and ``COV_VL_FLAGS`` (extra Verilator options, for example ``--coverage-expr``). ``make coverage-<bench>`` builds and runs one bench without the report.
 
 Results
 -------
 
-The last whole run was ``make coverage`` on the eight-core machine (then a step of ``.ci/run``, which now leaves it out), against the design with the registered path resets, the reworked burst rule, the qualified hunt, the four-stage check-node pipeline and the restructured commit stages of the window. It took 2,321 s. Every one of the 70 cases of the unit benches passed under Verilator. Every top-level case failed at the first clock edge, so the make target failed, the total is reported as not measured, and no cover bin was counted.
-
-The top-level cases failed on design assertions of several units (delta-queue overflow, output buffer bound, framer events) at 1 ns. The path resets are registered in ``bfec_top`` and, with ``+verilator+rand+reset+2``, their flops start at random values like every other variable. A unit whose copy starts high runs its first cycle on random state before the copy takes ``i_rst_n``, and its assertions see that cycle. The same case passed with every variable starting at zero. The testbench now switches the design's assertions off for the first two reset cycles. That change passes in the simulator, but the top-level build under Verilator was not repeated with it, so the top-level figures and the cover bins of this run are missing.
+The figures come from ``.ci/run coverage`` (``make coverage``) in a fresh clone of commit ``e4cef1c``, on the design as of that commit. Every case of the unit benches passed under Verilator, and every top-level case but two. ``circulant-burst`` is the known failure and fails as in the simulator (frame 6 flagged uncorrectable). ``x-start`` checks that the control outputs start unknown, which a two-state simulator cannot show, so it failed on its first check. It is left out of the coverage step since commit ``107e435`` (``COV_SKIP``), and the report was run again on the same data, to which ``x-start`` had added nothing. The make target then meets the target for every unit and for the total.
 
 .. list-table::
    :header-rows: 1
@@ -82,8 +88,8 @@ The top-level cases failed on design assertions of several units (delta-queue ov
      - 76 of 76 (100%)
      - met
    * - handoff
-     - 247 of 247 (100%)
-     - 102 of 102 (100%)
+     - 250 of 250 (100%)
+     - 104 of 104 (100%)
      - met
    * - ldpc
      - 128 of 128 (100%)
@@ -91,7 +97,7 @@ The top-level cases failed on design assertions of several units (delta-queue ov
      - met
    * - out
      - 428 of 428 (100%)
-     - 200 of 201 (99.5%)
+     - 201 of 201 (100%)
      - met
    * - outer
      - 358 of 358 (100%)
@@ -101,29 +107,29 @@ The top-level cases failed on design assertions of several units (delta-queue ov
      - 174 of 174 (100%)
      - 44 of 44 (100%)
      - met
+   * - top (``bfec_top``)
+     - 7 of 7 (100%)
+     - 2 of 2 (100%)
+     - met
    * - tx
      - 246 of 246 (100%)
      - 136 of 136 (100%)
      - met
    * - window
-     - 828 of 832 (99.5%)
-     - 272 of 277 (98.2%)
+     - 830 of 832 (99.8%)
+     - 274 of 277 (98.9%)
      - met
-   * - total, unit benches only
-     - 2,795 of 2,799 (99.9%)
-     - 1,026 of 1,033 (99.3%)
+   * - whole RTL
+     - 2,807 of 2,809 (99.9%)
+     - 1,033 of 1,037 (99.6%)
      - met
 
-These are the unit benches alone. The inner decoder's row comes from its own bench. ``bfec_top`` has no points of its own, because it holds only instances and continuous assignments.
-
-The figures are high because Verilator's points are coarse. A line reached with one value counts as covered whatever its other values, and continuous assignments carry no point.
+The points of ``bfec_top`` are the registers of its path resets. The figures are high because Verilator's points are coarse. A line reached with one value counts as covered whatever its other values, and continuous assignments carry no point.
 
 Cover points
 ~~~~~~~~~~~~
 
-The cover points of the test plan are the covergroups of the top-level testbench. Under ``--coverage-user`` Verilator counts each bin and each bin of a plain cross, but ``get_coverage()`` returns 0 and ``binsof`` is ignored, so the report lists every bin as hit or ``MISSED`` from the coverage file, not a percentage. A missed bin does not fail the make target.
-
-The last whole run counted no bin, because every top-level case failed (see Results). In an earlier run of 28 top-level cases under Verilator, on the design before the path resets were registered, the bins were hit as follows.
+The cover points of the test plan are the covergroups of the top-level testbench. Under ``--coverage-user`` Verilator counts each bin and each bin of a plain cross, but ``get_coverage()`` returns 0 and ``binsof`` is ignored, so the report lists every bin as hit or ``MISSED`` from the coverage file, not a percentage. A missed bin does not fail the make target. In the run above the bins were hit as follows.
 
 .. list-table::
    :header-rows: 1
@@ -132,11 +138,11 @@ The last whole run counted no bin, because every top-level case failed (see Resu
      - Bins hit
      - Missed
    * - ``cg_run``
-     - 9 of 11
-     - gap pattern random and ``tready`` random (``gaps-random`` did not run)
+     - 11 of 11
+     -
    * - ``cg_impairment``
      - 33 of 50
-     - kind 4 (position list), used only by the known failure ``circulant-burst``, which writes no coverage file, and 16 crosses of kind and placement, several of which the kind excludes (a weak codeword lies inside one codeword)
+     - ``kind[4]`` (position list), used only by the known failure ``circulant-burst``, which writes no coverage file, and 16 crosses of kind and placement: ``kind[1]`` with ``align_word``, ``codewords``, ``frames`` and ``in_codeword``, ``kind[2]`` with ``in_codeword``, ``kind[3]`` with ``codewords`` and ``in_codeword``, ``kind[4]`` with all five placements, and ``kind[5]`` with ``align_word``, ``codewords``, ``frames`` and ``words``. Several of them the kind excludes (a weak codeword lies inside one codeword).
    * - ``cg_beat``
      - 8 of 8
      -
@@ -145,7 +151,7 @@ The last whole run counted no bin, because every top-level case failed (see Resu
      -
    * - ``cg_apb``
      - 21 of 31
-     - 10 crosses of read or write, access type and ``PSLVERR``, which the register rules exclude (an error on a mapped access other than a write to a read-only register, no error on an unmapped access or on that write)
+     - 10 crosses of write, access type and ``PSLVERR``: a read with an error of ``clr``, ``ro``, ``rw`` and ``w1c`` registers, a read of an unmapped address without an error, a write with an error of ``clr``, ``rw`` and ``w1c`` registers, a write of a ``ro`` register without an error, and a write of an unmapped address without an error. The register rules exclude all ten (an error only on an unmapped access or a write to a read-only register).
 
 The list of missed bins at the end of the cover-point section of ``summary.txt`` names each one.
 
@@ -161,10 +167,10 @@ Exclusions are kept in ``dv/coverage/exclusions.txt``. An entry names the files 
      - Points out
      - Reason
    * - every ``ifndef SYNTHESIS`` section of ``rtl/``
-     - 26 lines, 17 arms
+     - 62 lines, 23 arms
      - Assertion-only code. The checkers and their helper logic are not built for synthesis, and a failing assertion already fails its case.
    * - table builders of ``bfec_bch_pkg``, ``bfec_outer_pkg``, ``bfec_rx_out_pkg``, ``bfec_sc_win_pkg`` and ``check_mask`` of ``bfec_framer_slip``
-     - 123 lines, 5 arms (135 lines with the window)
+     - 135 lines, 5 arms
      - These functions are called only in localparam initializers. Verilator evaluates them while it elaborates, so their lines never run. Every decoded, packed or updated word depends on the tables, and the benches check those words against the model.
    * - the ``?:`` clamps of ``bfec_ldpc_cnu`` (``|P - R_old|`` to ``POST_MAX``, ``P`` to +-127)
      - 6 arms
@@ -180,71 +186,82 @@ Not covered
 -----------
 
 - The ``g_flops`` branch of ``bfec_ram_sp``, which no memory of the design selects, so Verilator builds no code for it.
-- The points of the window listed under "Results".
+- The ``else`` arm of ``if (width[0])`` in the adder tree of ``bfec_ldpc_cnu`` (line 119). We have not examined whether a width of the design reaches it.
+- Two lines and three arms of ``bfec_sc_win_commit``, the stale test of a queued mark against the feed (lines 260 to 262) and the saturated sides of the two count clamps (lines 125 and 169). We have not examined whether a case can reach them.
 - The missed cover bins listed under "Cover points".
 
-Benches under Verilator
------------------------
+Run time
+--------
 
-The unit benches were timed in an earlier run on 2 cores (``taskset -c 0,1``, ``COV_BUILD_JOBS=2``), when the window cases still failed. Peak memory is that of the largest process of the build.
+The figures below come from ``.ci/run coverage`` in a fresh clone of commit ``e4cef1c`` with an empty home folder, on the eight-core machine of 24 GB while other work kept its load average between 25 and 50. The step chose 5 jobs from the free memory, and we held the cases to two at a time (``COV_RUN_JOBS=2``) because a large synthesis and layout ran beside it. Peak memory is that of the largest process of a build, and CPU time is user and system time summed over the build's processes.
 
 .. list-table::
    :header-rows: 1
 
-   * - Bench
+   * - Testbench
      - Build
+     - Of which Verilator
+     - CPU time
      - Peak memory
-     - Cases
-     - Run time of all cases
-   * - ``tb_framer``
-     - 36 s
-     - 0.4 GB
-     - 9
-     - 140 s
-   * - ``tb_ldpc`` (158 MB of C++), ``tb_ldpc_pkg``
-     - 276 s, 19 s
-     - 1.7 GB
-     - 5
-     - 117 s
-   * - ``tb_handoff``
-     - 57 s
-     - 0.5 GB
-     - 5
-     - 4 s
-   * - ``bfec_bch_tb``
-     - 36 s
-     - 0.3 GB
-     - 4
-     - 1 s
+   * - ``bfec_tb`` (top level, 270 MB of C++)
+     - 2,066 s
+     - 492 s
+     - 1,125 s
+     - 2.4 GB
+   * - ``tb_ldpc``, ``tb_ldpc_one``, ``tb_ldpc_pkg``
+     - 1,340 s, 433 s, 77 s
+     - 222 s, 57 s, 2 s
+     - 719 s, 175 s, 40 s
+     - 1.8 GB
    * - ``tb_window``, ``tb_dq_props``
-     - 205 s, 16 s
+     - 983 s, 14 s
+     - 125 s, 2 s
+     - 406 s, 6 s
      - 3.9 GB
-     - 14
-     - 259 s
-   * - ``bfec_outer_tb``
-     - 52 s
-     - 0.3 GB
-     - 4
-     - 3 s
+   * - ``tb_handoff``
+     - 252 s
+     - 24 s
+     - 83 s
+     - 1.0 GB
    * - ``tb_rx_out``
-     - 79 s
-     - 0.7 GB
-     - 11
-     - 12 s
-   * - ``tb_regs``
-     - 37 s
-     - 0.3 GB
-     - 7
-     - 2 s
+     - 185 s
+     - 7 s
+     - 70 s
+     - 0.5 GB
    * - ``tb_tx``
-     - 46 s
+     - 172 s
+     - 28 s
+     - 57 s
      - 0.4 GB
-     - 8
-     - 9 s
+   * - ``tb_framer`` (``-O1``)
+     - 168 s
+     - 2 s
+     - 78 s
+     - 0.4 GB
+   * - ``bfec_outer_tb``
+     - 167 s
+     - 48 s
+     - 62 s
+     - 0.3 GB
+   * - ``tb_regs``
+     - 126 s
+     - 4 s
+     - 40 s
+     - 0.3 GB
+   * - ``bfec_bch_tb``
+     - 119 s
+     - 15 s
+     - 41 s
+     - 0.3 GB
 
-The unit benches took 23 minutes 28 seconds on 2 cores (14 minutes of builds and 9 of runs) and 20 minutes 52 seconds on 8 cores.
+The step took 5,141 s (86 minutes) of wall time. The builds took 2,909 s of CPU time and the cases 6,161 s, of which the top-level cases 5,324 s. On a machine of its own we estimate, from these CPU times, about 22 minutes on eight cores: the top-level build (about 500 s of Verilator on one thread and 1,125 s of C++ over eight jobs), then its cases (5,324 s over eight), while the unit benches fit beside the top-level build. On two cores the CPU time alone gives about 76 minutes. Both are estimates, because the CPU times were measured on a loaded machine and the step was not run on two cores.
 
-The top-level testbench was built and run only on the shared machine, at a load average between 25 and 75 on 8 cores, so its times are upper bounds. Its build took 30 minutes with two C++ jobs (Verilator 11 minutes, of which 2 of elaboration, and C++ 19 minutes), and 2.4 GB at most in one process. A 12-frame case ran in 3 to 6 minutes and used 0.1 GB. We have not timed ``make coverage`` as a whole, nor ``.ci/run``. With the unit benches at about 21 minutes on 8 cores, the top-level build and its 34 cases will take the coverage step past the half hour that CI aims at on that machine, and further on 2 cores. ``.ci/run`` takes step names (``.ci/run coverage``), so that CI can run the coverage step as a job of its own beside the others.
+The other steps of ``.ci/run`` took 923 s on eight cores in the last whole run, so CI with coverage is expected to take about 37 minutes there. To stay near half an hour, CI can run the coverage step as a job of its own beside the others (``.ci/run coverage`` and ``.ci/run lint elab formal mutants test``), and the longer of the two jobs then sets the time. Most of the coverage step goes to the top-level cases. The three throughput cases (``full-rate``, ``bp-full``, ``bp-937``) run 40 frames each and take 250 to 270 s of CPU time. A shorter coverage run of them (``TOP_LONG_FRAMES``) would save about ten minutes of CPU time, but we have not measured what it would cost in coverage, so the step runs them in full.
+
+Differences under Verilator
+---------------------------
+
+Every top-level case failed at 1 ns in the run before this one. The path resets are registered in ``bfec_top`` and, with ``+verilator+rand+reset+2``, their flops start at random values like every other variable. A unit whose copy starts high runs its first cycle on random state before the copy takes ``i_rst_n``, and its assertions fired on that cycle (delta-queue overflow, output buffer bound, framer events). The same case passed with every variable starting at zero. The testbench now switches the design's assertions off at time 0 and on after two clock edges, and with that change every top-level case passes under Verilator except the known failure ``circulant-burst``, which fails there as in the simulator (frame 6 flagged uncorrectable). The cause lies in the power-up state, not in the design's behaviour once reset has reached every unit. Note that it also means the units behind the registered resets are not in reset during the first cycle that ``i_rst_n`` is low, which the assertions no longer watch at power-up. We have not examined that cycle further.
 
 Two faults of the window bench made it differ under Verilator, and both were in the bench:
 
