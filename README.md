@@ -36,10 +36,10 @@ Bradawl-FEC is a 400 Gb/s forward-error-correction decoder and framer for a cohe
 The test command, which CI runs through `.ci/run`, is
 
 ```
-make lint elab formal mutants test
+make lint elab formal mutants coverage test
 ```
 
-`make lint` runs Verilator with `-Wall` and slang on the whole design, and `make elab` reads it for synthesis and refuses latches, loops, undriven and multiply driven nets. `make formal` runs the SymbiYosys proofs and `make mutants` the mutant table. `make test` runs every unit and top-level test and ends with a count of passes and failures. A test listed in `dv/known_failures.txt` still runs and is counted as failed, but does not fail the suite. `make coverage` runs the unit benches and the top-level cases again under Verilator, reports line and branch coverage of every unit and of the whole RTL with the cover points of the test plan, and fails when a case fails or a unit or the total misses 90%. It is not part of CI yet (see Known issues). `make perf` runs the accuracy targets in the C model (about 12 minutes on 8 cores). The tools, their versions and the step each runs are listed in `tools/README.rst`.
+`make lint` runs Verilator with `-Wall` and slang on the whole design, and `make elab` reads it for synthesis and refuses latches, loops, undriven and multiply driven nets. `make formal` runs the SymbiYosys proofs and `make mutants` the mutant table. `make test` runs every unit and top-level test and ends with a count of passes and failures. A test listed in `dv/known_failures.txt` still runs and is counted as failed, but does not fail the suite. `make coverage` runs the unit benches and the top-level cases again under Verilator, reports line and branch coverage of every unit and of the whole RTL with the cover points of the test plan, and fails when a case fails or a unit or the total misses 90%. It chooses its job count from the cores and the free memory (`COV_JOBS`, `COV_RUN_JOBS`), and `.ci/run coverage` runs it alone. `make perf` runs the accuracy targets in the C model (about 12 minutes on 8 cores). The tools, their versions and the step each runs are listed in `tools/README.rst`.
 
 ## Measured results
 
@@ -77,4 +77,4 @@ Synthesis, layout and equivalence results are in `doc/implementation.rst`, each 
 - `bfec_handoff`, `bfec_framer`, `bfec_ldpc_dec` and `bfec_sc_window` have not been laid out whole. Every layout and equivalence result describes commit `cf9b300` or an earlier one, and the RTL of `bfec_regs`, `bfec_tx` and `bfec_rx_out` has changed since (counters, registered resets), so those layouts must be repeated. Of the sub-modules, the window's drain misses hold by 53 ps on inputs that feed registers almost directly, because the port minimum delay of 20 ps does not include the launching clock's latency, and the other window parts have not been laid out. The whole inner decoder and the whole window have not been synthesized since their timing changes.
 - Timed as parts alone by the synthesis estimate, the framer's two aligner selects keep 41 and 46 ps, and the window's commit decision, grouping stage and queue merge 65, 45 and 36 ps (-137, -167 and -76 ps with an ideal clock), below the 100 ps that a unit should keep.
 - The top-level noise-free case has not passed on the linked netlist of `cf9b300` after two attempts (`make gls-top-noise-free`). From a random start state the simulator reached 22.9 GB while compiling and was stopped. From unknown state in four states it ran four frames in order, but every output beat carried unknown data bits and one `tlast` beat an unknown `tuser`, which is not yet traced.
-- `make coverage` is not in CI. In its last run (about 39 minutes on 8 cores) every unit bench passed under Verilator and met 90% (2,795 of 2,799 lines and 1,026 of 1,033 branches over the units), but every top-level case failed at the first clock edge: the registered path resets start at random values under Verilator, so a unit ran one cycle on random state and its assertions fired. The testbench now starts the design's assertions after two reset cycles, which passes in the simulator but has not been run under Verilator, so the top-level figures and the test plan's cover bins are not measured. With the top level the step is expected to take CI to about an hour on 8 cores. Details in `doc/coverage.rst`.
+- `make coverage` took 86 minutes in CI on 8 cores of a loaded machine (5 jobs, two cases at a time), and we estimate about 22 minutes on 8 cores of a machine of its own, which with the other steps makes CI about 37 minutes. CI can run `.ci/run coverage` as a job of its own beside the other steps. Every unit, `bfec_top` and the whole RTL met 90% of lines and branches (2,807 of 2,809 lines and 1,033 of 1,037 branches), and 77 of 104 cover bins were hit, the missed ones being crosses of APB access and error, crosses of impairment kind and placement, and the kind used only by `circulant-burst`. `x-start` is left out of coverage because it needs a four-state start. Details in `doc/coverage.rst`.
