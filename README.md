@@ -39,7 +39,7 @@ The test command, which CI runs through `.ci/run`, is
 make lint elab formal mutants coverage test
 ```
 
-`make lint` runs Verilator with `-Wall` and slang on the whole design, and `make elab` reads it for synthesis and refuses latches, loops, undriven and multiply driven nets. `make formal` runs the SymbiYosys proofs and `make mutants` the mutant table. `make test` runs every unit and top-level test and ends with a count of passes and failures. A test listed in `dv/known_failures.txt` still runs and is counted as failed, but does not fail the suite. `make coverage` runs the unit benches and the top-level cases again under Verilator, reports line and branch coverage of every unit and of the whole RTL with the cover points of the test plan, and fails when a case fails or a unit or the total misses 90%. It chooses its job count from the cores and the free memory (`COV_JOBS`, `COV_RUN_JOBS`), and `.ci/run coverage` runs it alone. `make perf` runs the accuracy targets in the C model (about 12 minutes on 8 cores). The tools, their versions and the step each runs are listed in `tools/README.rst`.
+`make lint` runs Verilator with `-Wall` and slang on the whole design, and `make elab` reads it for synthesis and refuses latches, loops, undriven and multiply driven nets. `make formal` runs the SymbiYosys proofs and `make mutants` the mutant table. `make test` runs every unit and top-level test and ends with a count of passes and failures. A test listed in `dv/known_failures.txt` still runs and is counted as failed, but does not fail the suite. `make coverage` runs the unit benches and the top-level cases again under Verilator, reports line and branch coverage of every unit and of the whole RTL with the cover points of the test plan, and fails when a case fails or a unit or the total misses 90%. It chooses its job count from the cores and the free memory (`COV_JOBS`, `COV_RUN_JOBS`). `.ci/run` starts it first, runs lint, elab, formal and mutants beside it and the test suite after it, and `.ci/run coverage` runs it alone. `make perf` runs the accuracy targets in the C model (about 12 minutes on 8 cores). The tools, their versions and the step each runs are listed in `tools/README.rst`.
 
 ## Measured results
 
