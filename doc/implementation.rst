@@ -460,6 +460,7 @@ The flow settings are:
    :header-rows: 1
 
    * - Unit
+     - Commit
      - Die (um)
      - Instances
      - Signal nets
@@ -470,6 +471,7 @@ The flow settings are:
      - BC setup (ps)
      - BC hold (ps)
    * - ``bfec_regs``
+     - ``cf9b300`` or earlier
      - 38.5 x 38.5
      - 9,575
      - 4,718
@@ -480,6 +482,7 @@ The flow settings are:
      - 320.7
      - 15.8
    * - ``bfec_bch_dec``
+     - ``cf9b300`` or earlier
      - 68.3 x 68.3
      - 37,379
      - 17,824
@@ -490,6 +493,7 @@ The flow settings are:
      - 1,043.1
      - 26.3
    * - ``bfec_outer_dec``
+     - ``cf9b300`` or earlier
      - 145.6 x 145.6
      - 165,810
      - 74,903
@@ -500,6 +504,7 @@ The flow settings are:
      - 794.7
      - 13.4
    * - ``bfec_rx_out``
+     - ``cf9b300`` or earlier
      - 320.2 x 320.2
      - 482,502
      - 201,110
@@ -510,6 +515,7 @@ The flow settings are:
      - 706.6
      - 11.3
    * - ``bfec_tx``
+     - ``cf9b300`` or earlier
      - 319.0 x 319.0
      - 753,607
      - 364,124
@@ -519,10 +525,23 @@ The flow settings are:
      - 58.4
      - 206.5
      - 16.4
+   * - ``bfec_handoff``
+     - ``202d781``
+     - 383.6 x 383.6
+     - 1,066,629
+     - 496,201
+     - 0
+     - 0
+     - 79.3
+     - 39.2
+     - 706.5
+     - 11.3
 
 Instances include tap, fill and decap cells and the buffers that repair adds. The total negative slack was 0 at both corners for every unit in the table. The layout itself, from floorplan to the corner report, took 2 min 34 s for ``bfec_regs``, 2 min 10 s for ``bfec_bch_dec``, 7 min 57 s for ``bfec_outer_dec`` and 13 min 10 s for ``bfec_rx_out``. ``make pnr`` (both small units with synthesis and equivalence) took 6 min 51 s. ``bfec_tx`` took 55 min 27 s with ``PNR_CORES=6`` on a machine at a load of 40 to 80, and peaked at 5.4 GB in detailed routing. Its global route first overflowed on 7,255 tracks and ended with 494 edges over their adjusted capacity, each with free tracks left, and detailed routing finished with no violation.
 
-``bfec_outer_dec`` (68,799 cells), ``bfec_rx_out`` (160,833 cells with eight macros) and ``bfec_tx`` (314,489 cells) are past 40,000 cells and were laid out whole from the same config and constraints, by ``make pnr-<unit>``. They are not part of ``make pnr``.
+``bfec_handoff`` was laid out for the first time, from the netlist of ``202d781``, with ``PNR_CORES=8`` while the lock kept other layouts and syntheses off the machine. Its first attempt stopped at pin placement, because 24,404 pins do not fit the 14,052 positions that a core at 45% utilization has at every second track. ``syn/modules.mk`` therefore gives the handoff a core at 35% utilization and pins on every track. From floorplan to the corner report it took 29 min 19 s, and it peaked at 6.2 GB (6,246,468 kB) in detailed routing. Hold repair at the clock tree stage found 2,609 endpoints short and inserted 37,592 buffers. The global route first overflowed on 32,275 tracks and ended with one track over on one edge, and detailed routing finished with no violation. Its routed netlist (480,066 cells without tap and fill) left reset with every control output known in all 17 checks of ``make gls-reset-routed-bfec_handoff`` (7 s, 0.6 GB).
+
+``bfec_outer_dec``, ``bfec_rx_out``, ``bfec_tx`` and ``bfec_handoff`` are past 40,000 cells and were laid out whole from the same config and constraints, by ``make pnr-<unit>``. They are not part of ``make pnr``.
 
 Sub-modules are laid out by ``make pnr-<module>`` with the same config and constraints. The window parts and the inner decoder's sub-modules place their pins on every routing track (``PLACE_PINS_ARGS`` in ``syn/modules.mk``), because the first attempt at ``bfec_sc_win_drain`` stopped at pin placement with 9,389 pins for 6,036 positions.
 
@@ -609,8 +628,11 @@ Equivalence
    * - ``bfec_tx``
      - equivalent (1,157 compare points)
      - 30 min 39 s, 4.7 GB
+   * - ``bfec_handoff`` (``202d781``)
+     - equivalent
+     - 4 min 52 s, 5.4 GB
 
-To show that the check can fail, one ``AND2`` in a copy of the routed ``bfec_regs`` netlist was turned into an ``OR2``, and the check reported the copy not equivalent (exit 1).
+The handoff was checked by ``make eq-bfec_handoff`` after its layout, the other rows describe ``cf9b300`` or earlier. To show that the check can fail, one ``AND2`` in a copy of the routed ``bfec_regs`` netlist was turned into an ``OR2``, and the check reported the copy not equivalent (exit 1).
 
 Gate-level simulation
 ---------------------
