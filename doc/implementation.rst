@@ -504,16 +504,16 @@ The flow settings are:
      - 794.7
      - 13.4
    * - ``bfec_rx_out``
-     - ``cf9b300`` or earlier
+     - ``202d781``
      - 320.2 x 320.2
-     - 482,502
-     - 201,110
+     - 474,524
+     - 202,004
      - 0
      - 0
-     - 67.0
-     - 61.0
-     - 706.6
-     - 11.3
+     - 103.4
+     - 65.2
+     - 734.8
+     - 9.6
    * - ``bfec_tx``
      - ``cf9b300`` or earlier
      - 319.0 x 319.0
@@ -537,7 +537,7 @@ The flow settings are:
      - 706.5
      - 11.3
 
-Instances include tap, fill and decap cells and the buffers that repair adds. The total negative slack was 0 at both corners for every unit in the table. The layout itself, from floorplan to the corner report, took 1 min 28 s for ``bfec_regs`` at ``202d781`` with ``PNR_CORES=8``, 2 min 10 s for ``bfec_bch_dec``, 7 min 57 s for ``bfec_outer_dec`` and 13 min 10 s for ``bfec_rx_out``. ``make pnr`` (both small units with synthesis and equivalence) took 6 min 51 s at ``cf9b300``. The routed ``bfec_regs`` of ``202d781`` was proved equal to its RTL and passed the reset check with every output known, by ``make pnr-bfec_regs`` in 1 min 38 s. ``bfec_tx`` took 55 min 27 s with ``PNR_CORES=6`` on a machine at a load of 40 to 80, and peaked at 5.4 GB in detailed routing. Its global route first overflowed on 7,255 tracks and ended with 494 edges over their adjusted capacity, each with free tracks left, and detailed routing finished with no violation.
+Instances include tap, fill and decap cells and the buffers that repair adds. The total negative slack was 0 at both corners for every unit in the table. The layout itself, from floorplan to the corner report, took 1 min 28 s for ``bfec_regs`` at ``202d781`` with ``PNR_CORES=8``, 2 min 10 s for ``bfec_bch_dec``, 7 min 57 s for ``bfec_outer_dec`` and 18 min 11 s for ``bfec_rx_out`` at ``202d781`` with ``PNR_CORES=8``, where it peaked at 3.1 GB. The fast-corner hold slack of ``bfec_rx_out`` (9.6 ps) is below the 10 ps margin that hold repair aims at but not negative, so the layout passes. ``make pnr`` (both small units with synthesis and equivalence) took 6 min 51 s at ``cf9b300``. The routed ``bfec_regs`` of ``202d781`` was proved equal to its RTL and passed the reset check with every output known, by ``make pnr-bfec_regs`` in 1 min 38 s. ``bfec_tx`` took 55 min 27 s with ``PNR_CORES=6`` on a machine at a load of 40 to 80, and peaked at 5.4 GB in detailed routing. Its global route first overflowed on 7,255 tracks and ended with 494 edges over their adjusted capacity, each with free tracks left, and detailed routing finished with no violation.
 
 ``bfec_handoff`` was laid out for the first time, from the netlist of ``202d781``, with ``PNR_CORES=8`` while the lock kept other layouts and syntheses off the machine. Its first attempt stopped at pin placement, because 24,404 pins do not fit the 14,052 positions that a core at 45% utilization has at every second track. ``syn/modules.mk`` therefore gives the handoff a core at 35% utilization and pins on every track. From floorplan to the corner report it took 29 min 19 s, and it peaked at 6.2 GB (6,246,468 kB) in detailed routing. Hold repair at the clock tree stage found 2,609 endpoints short and inserted 37,592 buffers. The global route first overflowed on 32,275 tracks and ended with one track over on one edge, and detailed routing finished with no violation. Its routed netlist (480,066 cells without tap and fill) left reset with every control output known in all 17 checks of ``make gls-reset-routed-bfec_handoff`` (7 s, 0.6 GB).
 
@@ -703,10 +703,11 @@ Because of this, each unit's netlist was given the reset check alone (the table 
 Not run
 -------
 
-- Layout of ``bfec_handoff`` (336,069 cells) and ``bfec_framer`` (597,899 cells). Their pending changes had not been merged, and the machine's one large job at the time was the full synthesis. By ``bfec_tx`` (55 minutes, 5.4 GB for 314,489 cells) the handoff would take about an hour and the framer about two.
-- Layout of ``bfec_ldpc_dec`` and ``bfec_sc_window`` whole, which are 1.5 and 2.8 million cells.
-- Layout of ``bfec_ldpc_codeword`` (one codeword of six layer stages), and of the window parts other than the drain. The records, tracker, delta queues and commit stage miss the port budget alone on paths from input to output (see Sub-module tops), and the reduced sizes of the commit stage, queues and tracker (``NBANKS`` 8) were not laid out.
-- A second attempt at ``bfec_sc_win_drain`` (see Layout).
+- Layout of ``bfec_framer`` (584,264 cells). By the handoff's 29 minutes for 376,436 cells it needs about 45 minutes alone on the machine, and the lock was taken by the full synthesis, the handoff, the gate-level runs of the linked netlist and the two short layouts until too late to finish it by the end of the session.
+- Layout of ``bfec_ldpc_dec`` and ``bfec_sc_window`` whole (see Units not laid out whole), and of ``bfec_ldpc_codeword`` and the window parts other than the drain.
+- The second attempt at ``bfec_sc_win_drain``. Its constraints are in place (``syn/bfec_sc_win_drain.sdc``), but the layout takes about 37 minutes and did not fit before the end of the session.
+- ``bfec_tx`` again on the current design. Its layout describes ``cf9b300`` or earlier.
 - Equivalence of any netlist of ``make synth`` before layout. The full design is not checked for equivalence as a whole.
-- The reset check on the routed netlists of ``bfec_outer_dec`` and ``bfec_rx_out``, which were not laid out again.
+- The reset check on the routed netlist of ``bfec_outer_dec``, which was not laid out again.
+- A timing of the linked design with its large nets buffered. The negative paths between units above are therefore judged by where they lose their time, not by a closed figure.
 - A passing gate-level run of the top-level noise-free case (see Gate-level simulation).
