@@ -54,19 +54,20 @@ module bfec_top
   logic                   tx_ev_len_long;
 
   // RESET
-  // The receive units take registered copies of their reset, one per unit so that each tree
-  // starts at its own flop. The LLR port still accepts a word in exactly the cycles with
-  // i_rst_n high and RX_EN set, because the word waits one cycle in the input register and
-  // meets the framer in the cycle its reset has caught up.
+  // The receive units take registered copies of their reset, one per unit and, for the window,
+  // one per part and decoder, so that each tree starts at its own flop. The LLR port still
+  // accepts a word in exactly the cycles with i_rst_n high and RX_EN set, because the word
+  // waits one cycle in the input register and meets the framer in the cycle its reset has
+  // caught up.
   localparam int unsigned RX_FRAMER = 0;
   localparam int unsigned RX_LDPC = 1;
   localparam int unsigned RX_HANDOFF = 2;
-  localparam int unsigned RX_WINDOW = 3;
-  localparam int unsigned RX_OUTER = 4;
-  localparam int unsigned RX_UNITS = 5;
+  localparam int unsigned RX_OUTER = 3;
+  localparam int unsigned RX_WINDOW = 4;  // first of WIN_RST_COPIES
+  localparam int unsigned RX_COPIES = RX_WINDOW + WIN_RST_COPIES;
 
   logic rx_run;  // the LLR port accepts a word
-  (* keep *) logic [RX_UNITS-1:0] rx_rst_n_r;
+  (* keep *) logic [RX_COPIES-1:0] rx_rst_n_r;
   (* keep *) logic out_rst_n_r;
   (* keep *) logic out_rx_en_r;
 
@@ -75,18 +76,20 @@ module bfec_top
   // The output stage follows RX_EN from the register's next value, so it closes an open packet
   // in the same cycle as the register reads 0, and only i_rst_n reaches it a cycle late.
   always_ff @(posedge i_clk) begin
-    rx_rst_n_r  <= {RX_UNITS{rx_run}};
+    rx_rst_n_r  <= {RX_COPIES{rx_run}};
     out_rst_n_r <= i_rst_n;
     out_rx_en_r <= rx_en_nxt;
   end
 
   // LLR INPUT REGISTER
+  // The word loads every cycle, because the framer reads it only with its valid, which keeps
+  // i_llr_valid off the enables of 5,760 flops.
   logic             llr_valid_r;
   llr_t [LANES-1:0] llr_r;
 
   always_ff @(posedge i_clk) begin
     llr_valid_r <= rx_run && i_llr_valid;
-    if (i_llr_valid) llr_r <= i_llr;
+    llr_r       <= i_llr;
   end
 
   // FRAMER
@@ -137,9 +140,9 @@ module bfec_top
   );
 
   // HANDOFF
-  logic ho_blk_start;
+  logic [BLK_START_COPIES-1:0] ho_blk_start;
   blk_info_t ho_blk_info;
-  logic ho_blk_done;
+  logic [BLK_DONE_COPIES-1:0] ho_blk_done;
   logic ho_eos;
   logic ho_tile_valid;
   tile_wr_t ho_tile;
@@ -183,7 +186,7 @@ module bfec_top
 
   bfec_sc_window u_sc_window (
       .i_clk(i_clk),
-      .i_rst_n(rx_rst_n_r[RX_WINDOW]),
+      .i_rst_n(rx_rst_n_r[RX_WINDOW+:WIN_RST_COPIES]),
       .i_blk_start(ho_blk_start),
       .i_blk_info(ho_blk_info),
       .i_blk_done(ho_blk_done),
@@ -227,13 +230,13 @@ module bfec_top
   logic [STATUS_W-1:0] ro_hdr_status;
 
   // The output stage keeps the global reset so that a packet already started when the
-  // receive path is disabled can close with a flagged tlast beat. Its handshake is closed in
-  // the cycle its reset is applied.
+  // receive path is disabled can close with a flagged tlast beat. Its tvalid is closed in the
+  // cycle its reset is applied. i_rx_tready reaches it ungated to keep the port path short.
+  // In that cycle the stage is in reset, and the only register that still follows tready is
+  // the beat data, which is not offered while tvalid is low.
   logic rx_tvalid;
-  logic rx_tready;
 
   assign o_rx_tvalid = rx_tvalid && out_rst_n_r;
-  assign rx_tready   = i_rx_tready && out_rst_n_r;
 
   bfec_rx_out u_rx_out (
       .i_clk(i_clk),
@@ -245,7 +248,7 @@ module bfec_top
       .i_res_valid(od_res_valid),
       .i_res(od_res),
       .o_tvalid(rx_tvalid),
-      .i_tready(rx_tready),
+      .i_tready(i_rx_tready),
       .o_tdata(o_rx_tdata),
       .o_tkeep(o_rx_tkeep),
       .o_tlast(o_rx_tlast),
@@ -280,7 +283,7 @@ module bfec_top
       .i_fr_ev_loss(fr_ev_loss),
       .i_fr_ev_slip(fr_ev_slip),
       .i_ho_ev_inner_corr(ho_ev_inner_corr),
-      .i_ho_ev_frame(ho_blk_done),
+      .i_ho_ev_frame(ho_blk_done[BLK_DONE_PASS]),
       .i_sw_ev_flips(sw_ev_flips),
       .i_sw_ev_veto(sw_ev_veto),
       .i_sw_ev_stale(sw_ev_stale),
@@ -335,8 +338,8 @@ module bfec_top
   assert property (@(posedge i_clk) disable iff (!i_rst_n) llr_valid_r |-> rx_rst_n_r[RX_FRAMER])
   else $error("LLR word presented to the framer in reset");
   a_rx_closed_in_reset :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !out_rst_n_r |-> !o_rx_tvalid && !rx_tready)
-  else $error("AXI handshake open while the output stage is in reset");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !out_rst_n_r |-> !o_rx_tvalid)
+  else $error("AXI beat offered while the output stage is in reset");
   a_rx_tvalid_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_rx_tvalid))
   else $error("RX tvalid unknown");
