@@ -537,7 +537,7 @@ The flow settings are:
      - 706.5
      - 11.3
 
-Instances include tap, fill and decap cells and the buffers that repair adds. The total negative slack was 0 at both corners for every unit in the table. The layout itself, from floorplan to the corner report, took 1 min 28 s for ``bfec_regs`` at ``202d781`` with ``PNR_CORES=8``, 2 min 10 s for ``bfec_bch_dec``, 7 min 57 s for ``bfec_outer_dec`` and 18 min 11 s for ``bfec_rx_out`` at ``202d781`` with ``PNR_CORES=8``, where it peaked at 3.1 GB. The fast-corner hold slack of ``bfec_rx_out`` (9.6 ps) is below the 10 ps margin that hold repair aims at but not negative, so the layout passes. ``make pnr`` (both small units with synthesis and equivalence) took 6 min 51 s at ``cf9b300``. The routed ``bfec_regs`` of ``202d781`` was proved equal to its RTL and passed the reset check with every output known, by ``make pnr-bfec_regs`` in 1 min 38 s. ``bfec_tx`` took 55 min 27 s with ``PNR_CORES=6`` on a machine at a load of 40 to 80, and peaked at 5.4 GB in detailed routing. Its global route first overflowed on 7,255 tracks and ended with 494 edges over their adjusted capacity, each with free tracks left, and detailed routing finished with no violation.
+Instances include tap, fill and decap cells and the buffers that repair adds. The total negative slack was 0 at both corners for every unit in the table. The layout itself, from floorplan to the corner report, took 1 min 28 s for ``bfec_regs`` at ``202d781`` with ``PNR_CORES=8``, 2 min 10 s for ``bfec_bch_dec``, 7 min 57 s for ``bfec_outer_dec`` and 18 min 11 s for ``bfec_rx_out`` at ``202d781`` with ``PNR_CORES=8``, where it peaked at 3.1 GB. Its routed netlist was proved equal to its RTL and passed the reset check in the same run of ``make pnr-bfec_rx_out`` (22 min 13 s in all). The fast-corner hold slack of ``bfec_rx_out`` (9.6 ps) is below the 10 ps margin that hold repair aims at but not negative, so the layout passes. ``make pnr`` (both small units with synthesis and equivalence) took 6 min 51 s at ``cf9b300``. The routed ``bfec_regs`` of ``202d781`` was proved equal to its RTL and passed the reset check with every output known, by ``make pnr-bfec_regs`` in 1 min 38 s. ``bfec_tx`` took 55 min 27 s with ``PNR_CORES=6`` on a machine at a load of 40 to 80, and peaked at 5.4 GB in detailed routing. Its global route first overflowed on 7,255 tracks and ended with 494 edges over their adjusted capacity, each with free tracks left, and detailed routing finished with no violation.
 
 ``bfec_handoff`` was laid out for the first time, from the netlist of ``202d781``, with ``PNR_CORES=8`` while the lock kept other layouts and syntheses off the machine. Its first attempt stopped at pin placement, because 24,404 pins do not fit the 14,052 positions that a core at 45% utilization has at every second track. ``syn/modules.mk`` therefore gives the handoff a core at 35% utilization and pins on every track. From floorplan to the corner report it took 29 min 19 s, and it peaked at 6.2 GB (6,246,468 kB) in detailed routing. Hold repair at the clock tree stage found 2,609 endpoints short and inserted 37,592 buffers. The global route first overflowed on 32,275 tracks and ended with one track over on one edge, and detailed routing finished with no violation. Its routed netlist (480,066 cells without tap and fill) left reset with every control output known in all 17 checks of ``make gls-reset-routed-bfec_handoff`` (7 s, 0.6 GB).
 
@@ -628,9 +628,9 @@ Equivalence
    * - ``bfec_outer_dec``
      - equivalent
      - 1 min 13 s
-   * - ``bfec_rx_out``
+   * - ``bfec_rx_out`` (``202d781``)
      - equivalent
-     - 5 min 11 s
+     - 4 min
    * - ``bfec_tx``
      - equivalent (1,157 compare points)
      - 30 min 39 s, 4.7 GB
@@ -638,7 +638,7 @@ Equivalence
      - equivalent
      - 4 min 52 s, 5.4 GB
 
-The handoff was checked by ``make eq-bfec_handoff`` after its layout and ``bfec_regs`` by ``make pnr-bfec_regs``. The other rows describe ``cf9b300`` or earlier. To show that the check can fail, one ``AND2`` in a copy of the routed ``bfec_regs`` netlist was turned into an ``OR2``, and the check reported the copy not equivalent (exit 1).
+The handoff was checked by ``make eq-bfec_handoff`` after its layout, and ``bfec_regs`` and ``bfec_rx_out`` by ``make pnr-<unit>``. The other rows describe ``cf9b300`` or earlier. To show that the check can fail, one ``AND2`` in a copy of the routed ``bfec_regs`` netlist was turned into an ``OR2``, and the check reported the copy not equivalent (exit 1).
 
 Gate-level simulation
 ---------------------
