@@ -40,9 +40,9 @@ Two slacks are given for each unit:
 
 On the units that were routed (see Layout), the routed slack at the slow corner was better than the estimate. The ideal-clock slack was pessimistic for ``bfec_regs``, ``bfec_bch_dec`` and ``bfec_outer_dec`` but optimistic for ``bfec_rx_out`` at ``cf9b300`` (125 ps before layout, 67 ps after), so it bounds nothing either way. It still ranks the paths that need attention.
 
-The table describes the RTL of commit ``202d781`` and was built by ``make synth``, which runs ``make synth-<unit>`` for every unit. The five largest units ran one after another with ``SYN_THREADS=8``, and the smaller ones beside them with 2 threads, while other members' simulations kept the machine at a load of 13 to 51. The netlists of ``bfec_bch_dec`` and ``bfec_outer_dec`` were kept from the earlier build (``cf9b300``), because none of their sources has changed since then except a comment in ``syn/bfec.sdc`` and two constants of ``bfec_pkg`` that only the handoff reads. Their times are those of that build.
+The table describes the RTL of commit ``325ef47`` and was built by ``make synth``, which runs ``make synth-<unit>`` for every unit (see Full design for which netlists each run rebuilt). The five largest units ran one after another with ``SYN_THREADS=8``, and the smaller ones beside them with 2 threads, while other members' simulations kept the machine at a load of 13 to 51. ``bfec_regs`` and ``bfec_handoff`` changed after ``202d781`` and were synthesized again, the handoff with 8 threads. The netlists of ``bfec_bch_dec`` and ``bfec_outer_dec`` were kept from the build of ``cf9b300``, because none of their sources has changed since then except a comment in ``syn/bfec.sdc`` and constants of ``bfec_pkg`` that they do not read. Their times are those of that build.
 
-.. list-table:: Synthesis at the slow corner (``make synth-<unit>``, commit ``202d781``)
+.. list-table:: Synthesis at the slow corner (``make synth-<unit>``, commit ``325ef47``)
    :header-rows: 1
 
    * - Unit
@@ -55,13 +55,13 @@ The table describes the RTL of commit ``202d781`` and was built by ``make synth`
      - Wall time
      - Peak memory (GiB)
    * - ``bfec_regs``
-     - 4,446
-     - 932
-     - 606
+     - 4,428
+     - 938
+     - 609
      - 0
-     - 4
-     - 97
-     - 3 s
+     - 39
+     - 171
+     - 2 s
      - 0.08
    * - ``bfec_bch_dec``
      - 17,261
@@ -100,14 +100,14 @@ The table describes the RTL of commit ``202d781`` and was built by ``make synth`
      - 1 min 45 s
      - 1.77
    * - ``bfec_handoff``
-     - 376,436
-     - 64,107
-     - 50,428
+     - 376,525
+     - 64,109
+     - 50,385
      - 0
-     - 205
-     - 366
-     - 2 min 2 s
-     - 2.07
+     - 226
+     - 372
+     - 2 min 25 s
+     - 2.02
    * - ``bfec_framer``
      - 584,264
      - 84,851
@@ -127,23 +127,23 @@ The table describes the RTL of commit ``202d781`` and was built by ``make synth`
      - 12 min 25 s
      - 10.36
    * - ``bfec_sc_window`` (joined from its parts)
-     - 2,190,336
-     - 183,810
-     - 629,826
+     - 2,101,812
+     - 183,838
+     - 618,496
      - 224
-     - -179 (between parts)
+     - -188 (between parts)
      - see Full design
      - see Sub-module tops
      - 3.84 (largest part)
 
-Cells include the macros. Area is the Liberty cell area and includes the macros: 22,015 um2 for the eight ``fakeram7_256x256`` of ``bfec_rx_out`` and 339,900 um2 for the 224 ``fakeram7_64x256`` of ``bfec_sc_window``. The window's figures are the sums over its top and parts, with ten ``bfec_bch_dec``. Its estimate is that of the window top, which is synthesized with the parts as black boxes and times the paths between them (4 min 10 s, 1.43 GiB).
+Cells include the macros. Area is the Liberty cell area and includes the macros: 22,015 um2 for the eight ``fakeram7_256x256`` of ``bfec_rx_out`` and 339,900 um2 for the 224 ``fakeram7_64x256`` of ``bfec_sc_window``. The window's figures are the sums over its top and parts, with ten ``bfec_bch_dec``. Its estimate is that of the window top, which is synthesized with the parts as black boxes and times the paths between them (1 min 43 s, 1.59 GiB).
 
 Synthesis checks its own steps. It proved every step for ``bfec_regs``, ``bfec_bch_dec``, ``bfec_ldpc_dec`` and the top's own logic. For ``bfec_outer_dec``, ``bfec_rx_out``, ``bfec_tx``, ``bfec_handoff`` and ``bfec_framer`` it checked a few steps by simulation only (at most 129 in any unit). Of the window top it left 140,757 of 147,233 word-level steps open, and of the records part 167 of 1,205. None of this replaces the equivalence check below, which was run on the routed units only.
 
 Worst paths
 ~~~~~~~~~~~
 
-Every unit meets the clock by the estimate, ``bfec_rx_out``, ``bfec_regs`` and ``bfec_bch_dec`` by less than 10 ps. These paths set the figures above and are the first to check when a unit is laid out.
+Every unit meets the clock by the estimate, ``bfec_rx_out`` and ``bfec_bch_dec`` by less than 10 ps. These paths set the figures above and are the first to check when a unit is laid out.
 
 .. list-table::
    :header-rows: 1
@@ -157,17 +157,17 @@ Every unit meets the clock by the estimate, ``bfec_rx_out``, ``bfec_regs`` and `
      - ``u_rec/o_rmw_lanes``
      - ``u_mem/i_col_read``
      - from the records part to the block memory part, through the window top
-     - -179 (estimate of the window top)
+     - -188 (estimate of the window top)
    * - ``bfec_rx_out``
      - ``u_chk.job_list_r``
      - ``u_chk.o_set_fail``
      - ``bfec_rx_out_chk.sv`` line 112 to line 200
      - 2 (estimate)
    * - ``bfec_regs``
-     - ``i_psel``
-     - ``o_rx_en_nxt``
-     - ``bfec_regs.sv`` line 220, input to output
-     - 4 (estimate)
+     - ``i_rst_n``
+     - ``o_pslverr``
+     - ``bfec_regs.sv``, input to output
+     - 39 (estimate)
    * - ``bfec_bch_dec``
      - ``split_9_r``
      - ``log_10_r``
@@ -189,10 +189,10 @@ Every unit meets the clock by the estimate, ``bfec_rx_out``, ``bfec_regs`` and `
      - ``bfec_tx_gear.sv`` line 82 to the coarse shift register
      - 57 (estimate)
    * - ``bfec_handoff``
-     - ``rls_valid_r``
-     - ``u_tile.o_tile``
-     - ``bfec_handoff.sv`` line 173 to ``bfec_handoff_tile.sv``, the tile output register
-     - 205 (estimate)
+     - ``i_valid``
+     - ``u_burst.rd_ptr_r``
+     - ``bfec_handoff.sv`` to ``bfec_handoff_burst.sv``, the queue's read pointer
+     - 226 (estimate)
    * - ``bfec_ldpc_dec``
      - ``valid_r[12]``
      - ``u_cnu.q_r``
@@ -204,78 +204,88 @@ The check-node tree, which missed by 278 ps with an ideal clock at ``cf9b300``, 
 Full design
 ~~~~~~~~~~~
 
-``make synth`` builds the full design bottom-up. Every unit of ``bfec_top`` is synthesized alone, as by ``make synth-<unit>``. ``bfec_top`` is then synthesized with the units as black boxes, which leaves its own logic: the LLR input register, the registered receive resets and the port gates of the output stage (17,343 cells, 5,768 flops). The top netlist is linked over the unit netlists as they are, with nothing synthesized again, and timed as a whole at the slow corner with ``syn/bfec.sdc``. Results go to ``build/syn/bfec_top/linked``, and ``build/syn/bfec_top/netlists.f`` lists the netlists that make up the design. A unit netlist is built again only when its sources, the constraints or the synthesis script change.
+``make synth`` builds the full design bottom-up. Every unit of ``bfec_top`` is synthesized alone, as by ``make synth-<unit>``. ``bfec_top`` is then synthesized with the units as black boxes, which leaves its own logic: the LLR input register, the registered receive resets with their copies for the window, and the port gates of the output stage. The top netlist is linked over the unit netlists as they are, with nothing synthesized again, and timed as a whole at the slow corner with ``syn/bfec.sdc``. Results go to ``build/syn/bfec_top/linked``, and ``build/syn/bfec_top/netlists.f`` lists the netlists that make up the design. A unit netlist is built again only when its sources, the constraints or the synthesis script change.
 
-We do not synthesize ``bfec_sc_window`` whole, because it needed 14.5 GiB alone at ``cf9b300``. Its parts (``syn/modules.mk``) are synthesized alone instead: the scheduler, syndrome store, records, commit stage, tracker, delta queues, block memory, drain and one ``bfec_bch_dec``, which the ten decoder instances share. The window top is synthesized with these as black boxes and its flip logic built in, and the part netlists are appended to its own. Note that a part taken alone gets the unit port budget on every port, so a part with a path from input to output (the records, commit stage, tracker and delta queues) is built for a budget it cannot meet.
+We do not synthesize ``bfec_sc_window`` whole, because it needed 14.5 GiB alone at ``cf9b300``. Its parts (``syn/modules.mk``) are synthesized alone instead: the scheduler, syndrome store, records, commit stage, tracker, delta queues, block memory, drain and one ``bfec_bch_dec``, which the ten decoder instances share. The window top is synthesized with these as black boxes and its flip logic built in, and the part netlists are appended to its own. A part taken alone gets the unit port budget on every port, unless ``syn/modules.mk`` names its own constraints (the commit stage and the delta queues).
 
-The run below describes commit ``202d781`` and was timed by ``tools/time_top.tcl`` as committed in ``4638fcc``. Every unit netlist was current when the link ran. The link ran with ``SYN_THREADS=4``.
+Two full runs were made. The first describes commit ``202d781``. The second describes ``325ef47``, which adds the boundary registers below, the window's second timing pass on its commit stage and delta queues, and the lane-field fix of the block memory (see Gate-level simulation). For the second run, the netlists of ``bfec_regs``, ``bfec_handoff`` and ``bfec_top`` were built from ``5890599``, whose sources for these three are those of ``325ef47``. The commit stage, delta queues, block memory and window top were synthesized again (``make -j3 SYN_THREADS=3 synth``, 12 min 12 s with the link), and every other netlist was kept from the first run. Both links ran with ``tools/time_top.tcl`` as committed in ``4638fcc``.
 
-.. list-table:: Full design linked from the unit netlists (``make synth``, commit ``202d781``)
+.. list-table:: Full design linked from the unit netlists (``make synth``)
    :header-rows: 1
 
    * - Item
-     - Value
+     - ``325ef47``
+     - ``202d781``
    * - cells (macros included)
+     - 5,399,201
      - 5,493,414
    * - flops
+     - 740,481
      - 740,427
    * - area (um2, macros included)
+     - 1,087,719
      - 1,098,760
    * - macros
-     - 232 (224 ``fakeram7_64x256``, 8 ``fakeram7_256x256``)
+     - 232
+     - 232
    * - worst setup slack, ideal clock
+     - -1,315.0 ps
      - -3,253.3 ps
    * - total negative slack
+     - -63,992,495 ps
      - -80,863,916 ps
    * - link and timing
+     - 8 min 10 s, 6.33 GiB peak
      - 8 min 42 s, 6.42 GiB peak
 
-The link and its reports no longer need most of the machine. At ``cf9b300`` the same step reached 21.7 GiB (22,802,844 kB) and was stopped in the reports of paths between units. Those reports called ``report_checks`` for every ordered pair of units, from every cell of one unit to every cell of the other. The link itself takes 5.8 GiB, so the filters over millions of cells held about 16 GiB. The reports now go through the nets of ``bfec_top`` itself, grouped by the unit that drives them, because the link flattens the units and every path from one unit into another passes one of these 26,679 nets. The run logs time and memory after each step:
+The macros are 224 ``fakeram7_64x256`` and 8 ``fakeram7_256x256``. The link and its reports no longer need most of the machine. At ``cf9b300`` the same step reached 21.7 GiB (22,802,844 kB) and was stopped in the reports of paths between units. Those reports called ``report_checks`` for every ordered pair of units, from every cell of one unit to every cell of the other. The link itself takes 5.6 GiB, so the filters over millions of cells held about 16 GiB. The reports now go through the nets of ``bfec_top`` itself (20,918 at ``325ef47``), grouped by the unit that drives them, because the link flattens the units and every path from one unit into another passes one of these nets. The run logs time and memory after each step:
 
-.. list-table:: Steps of the link (``make synth``, ``STEP`` lines of ``build/syn/bfec_top/linked/time.log``)
+.. list-table:: Steps of the link at ``325ef47`` (``make synth``, ``STEP`` lines of ``build/syn/bfec_top/linked/time.log``)
    :header-rows: 1
 
    * - Step
      - Wall time
      - Resident after the step (GiB)
    * - read libraries
-     - 0.2 s
+     - 0.1 s
      - 0.02
    * - read and link the nine netlists
-     - 1 min 16 s
-     - 5.77
+     - 1 min 54 s
+     - 5.63
    * - worst and total slack
-     - 23 s
-     - 5.95
+     - 21 s
+     - 5.81
    * - 40 worst paths, 1,000 worst endpoints
-     - 48 s
-     - 5.95
+     - 39 s
+     - 5.81
    * - slew, capacitance and fan-out violators
-     - 17 s
-     - 5.95
+     - 16 s
+     - 5.81
    * - boundary nets
      - 17 s
-     - 5.95
+     - 5.81
    * - paths between units, 100 endpoints for each driving unit
-     - 4 min 6 s
-     - 6.42
+     - 3 min 12 s
+     - 6.33
    * - every negative endpoint through a boundary net
-     - 29 s
-     - 6.42
+     - 19 s
+     - 6.33
    * - paths at the top ports
-     - 1 min 6 s
-     - 6.42
+     - 1 min 11 s
+     - 6.33
 
-The thread count was not varied, so its share of the memory is not known. The unit syntheses that ``make synth`` ran before the link are in the synthesis table above. The largest of them, the inner decoder, peaked at 10.4 GiB.
+The thread count was 4 in the first run and 3 in the second and was not varied on its own, so its share of the memory is not known. The largest unit synthesis, the inner decoder, peaked at 10.4 GiB.
 
-The linked timing has no placement, no clock tree and no buffering of large nets, and its wires are estimated from the area of the whole design, which is far larger than that of any unit. It is pessimistic in the same way as the ideal-clock figures of the units, and more so. For example the path from ``i_penable`` to ``u_regs/u_ber.frames_r`` keeps 129 ps in ``bfec_regs`` alone and -57 ps here, with the same input budget and the same cells.
+The linked timing has no placement, no clock tree and no buffering of large nets, and its wires are estimated from the area of the whole design, which is far larger than that of any unit. It is pessimistic in the same way as the ideal-clock figures of the units, and more so. For example the path from ``i_penable`` to ``u_regs/u_ber.frames_r`` kept 129 ps in ``bfec_regs`` alone and -57 ps in the linked design of ``202d781``, with the same input budget and the same cells.
+
+At ``325ef47`` the 1,000 worst endpoints all lie inside the window, from registers of the records part (``u_rec/ev_r``) to the write data pins of the block memory macros (``u_mem/.../u_macro/wd_in``), worst -1,315 ps. The window top, synthesized with its parts as black boxes, misses by 188 ps by the estimate on the same crossing between parts (``u_rec/o_rmw_lanes`` to ``u_mem/i_col_read``). These paths lie inside the window, and they have been passed to the window's owner.
 
 Paths between units and at the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Every endpoint is counted once, by its worst path through a net of ``bfec_top``. Pairs that do not appear in the table had no endpoint among the 100 worst of their driving unit and no negative one. The row from the window to itself is a window output that the window also reads, whose net takes the top's name after the link.
 
-.. list-table:: Worst paths between units (``make synth``, ``build/syn/bfec_top/linked/crossing_pairs.txt``)
+.. list-table:: Worst paths between units at ``325ef47`` (``make synth``, ``build/syn/bfec_top/linked/crossing_pairs.txt``)
    :header-rows: 1
 
    * - From
@@ -284,38 +294,28 @@ Every endpoint is counted once, by its worst path through a net of ``bfec_top``.
      - Negative endpoints
      - Worst path
    * - top
-     - ``u_sc_window``
-     - -3,253.3
-     - 8,928
-     - ``rx_rst_n_r[3]`` to ``u_sched/o_issue[23]``
-   * - ``u_handoff``
-     - ``u_sc_window``
-     - -336.5
-     - 1,708
-     - ``o_blk_start`` to ``u_sched/o_issue[23]``; the negative endpoints are the enables of ``u_syn/data_r`` from ``o_blk_done``, worst -123
-   * - top
-     - top
-     - -187.6
-     - 5,729
-     - ``i_llr_valid`` to the enables of the LLR input register ``llr_r``
-   * - top
      - ``u_rx_out``
-     - -129.0
-     - 3
-     - ``i_rx_tready`` through the output-stage gate to ``u_axi.corr_count_r[5]``
+     - -83.0
+     - 2
+     - ``i_rx_tready`` to ``u_axi.corr_count_r[5]``
    * - top
      - ``u_regs``
-     - -57.4
-     - 16
-     - ``i_penable`` to ``u_ber.frames_r``
+     - -16.4
+     - 4
+     - ``i_rst_n`` to ``rdata_r[4]``
+   * - ``u_handoff``
+     - ``u_sc_window``
+     - 114.1
+     - 0
+     -
+   * - top
+     - top
+     - 127.7
+     - 0
+     -
    * - top
      - ``u_tx``
      - 256.3
-     - 0
-     -
-   * - ``u_framer``
-     - ``u_handoff``
-     - 404.0
      - 0
      -
    * - ``u_rx_out``
@@ -325,7 +325,7 @@ Every endpoint is counted once, by its worst path through a net of ``bfec_top``.
      - ``u_axi.tkeep_r`` to ``o_rx_tkeep``
    * - ``u_sc_window``
      - ``u_sc_window``
-     - 491.6
+     - 508.7
      - 0
      -
    * - ``u_sc_window``
@@ -333,9 +333,14 @@ Every endpoint is counted once, by its worst path through a net of ``bfec_top``.
      - 607.1
      - 0
      -
+   * - ``u_framer``
+     - ``u_handoff``
+     - 785.3
+     - 0
+     -
    * - ``u_regs``
      - ``u_tx``
-     - 972.7
+     - 971.6
      - 0
      -
    * - ``u_outer_dec``
@@ -345,24 +350,22 @@ Every endpoint is counted once, by its worst path through a net of ``bfec_top``.
      -
    * - ``u_ldpc_dec``
      - ``u_handoff``
-     - 1,330.4
+     - 1,301.3
      - 0
      -
 
-The paths to the top outputs keep at least 284 ps (``i_rst_n`` to ``o_line_valid``).
+The paths to the top outputs keep at least 128 ps (``i_rst_n`` to ``o_pslverr``).
 
-Every negative path between units starts at a flop that already sits at the boundary: the receive reset copy ``rx_rst_n_r[3]`` in ``bfec_top`` or an output register of the handoff (``o_blk_start``, ``o_blk_done``). A further register at the boundary would therefore not shorten them. Each loses its time in one unbuffered net. ``rx_rst_n_r[3]`` drives 389 loads in the window through one ``INVx1`` (2,372 ps) with a slew of 5.2 ns, and the next two gates of the scheduler's reset logic take another 1,885 ps behind that slew. The same path in the scheduler built alone starts 833 ps late by its input budget and keeps 30 ps by the estimate, which buffers the net. ``o_blk_done`` fans out to the write enables of the syndrome store. We therefore changed no RTL for them. They are closed only by layout, and no layout of the window or of the top has been run to show it.
+At ``202d781`` 16,384 endpoints had a negative worst path between units or from a top port. The window took 8,928 of them from the top's receive reset copy ``rx_rst_n_r[3]`` (worst -3,253 ps) and 1,708 from the handoff's block strobes (worst -336 ps, ``o_blk_start`` to ``u_sched/o_issue[23]``). The LLR input register took 5,729 from ``i_llr_valid`` (-188 ps), and ``i_rx_tready`` and ``i_penable`` took 3 and 16 (-129 and -57 ps). Each of these paths started at a flop or a port and lost its time in one unbuffered net. ``rx_rst_n_r[3]`` drove 389 loads in the window through one ``INVx1`` (2,372 ps) with a slew of 5.2 ns, and the next two gates of the scheduler's reset logic took another 1,885 ps behind that slew. The RTL of ``325ef47`` therefore gives the window one reset flop for its own logic, one for each part and one for each component decoder, and the handoff two flops for each block strobe, one for each load group of the window top. The LLR input register loads every cycle, so ``i_llr_valid`` drives only its valid bit, ``i_rx_tready`` reaches the output stage without the reset gate, and the register file decodes a configuration write in the setup phase. No unit changes a cycle. The reset, strobe and LLR-valid paths now meet in the linked timing, and ``i_rx_tready`` misses by 83 ps instead of 129.
 
-The three port paths end at registers or gates that see the port within a few cells. The top's own synthesis keeps 100 ps on ``i_llr_valid`` by the estimate, with the net buffered. ``i_rx_tready`` passes the output stage's gate with ``out_rst_n_r`` in ``bfec_top`` before it reaches ``u_rx_out``, so it has one gate more than in ``bfec_rx_out`` alone. That gate is the closest of these to a real miss, and it is left for the layout of the top.
-
-Inside the units the linked timing lists nothing below the reset paths, because the 1,000 worst endpoints all start at ``rx_rst_n_r[3]``. The window top, synthesized with its parts as black boxes, misses by 179 ps by the estimate between the records part and the block memory part (``u_rec/o_rmw_lanes`` to ``u_mem/i_col_read``) through its own logic. That path lies inside the window, and it has been passed to the window's owner.
+The two negative port paths that remain start at a top input with the same 833 ps budget that the unit had alone, and end in the unit a few gates later. ``bfec_rx_out`` with the same RTL and budget was routed with 103 ps of setup slack at the slow corner (see Layout), so the miss of ``i_rx_tready`` is the pessimism of the linked timing. The ``i_rst_n`` path of ``bfec_regs`` keeps 39 ps by the unit's own estimate. Neither has been confirmed by a layout of the top.
 
 Sub-module tops
 ---------------
 
 ``syn/modules.mk`` names the sub-modules that synthesis and the router take as tops, with their file lists, parameter overrides (``NAME=VALUE``) and layout settings. ``make synth-<module>``, ``make pnr-<module>`` and ``make eq-<module>`` work on them as on a unit. The window parts have thousands of pins on a small core, so their pins take every routing track.
 
-The window parts below were built by ``make synth`` for commit ``202d781``. The scheduler, commit stage, tracker and delta queues changed since ``cf9b300`` and were synthesized again, the first with 2 threads and the others beside the large units. The syndrome store, records, block memory and drain are unchanged since then and kept their netlists, with the figures of the build that made them.
+The window parts below were built by ``make synth`` and describe commit ``325ef47``. The scheduler and tracker were synthesized for ``202d781`` with 2 threads beside the large units, and the commit stage, delta queues and block memory again for ``325ef47`` with 3 threads each, on a machine with little else running. The commit stage and delta queues now read their own port budgets (``syn/bfec_sc_win_commit.sdc``, ``syn/bfec_sc_win_dq.sdc``). The syndrome store, records and drain are unchanged since ``cf9b300`` and kept their netlists, with the figures of the build that made them.
 
 .. list-table:: Sub-modules synthesized alone at the slow corner (``make synth-<module>``)
    :header-rows: 1
@@ -400,13 +403,13 @@ The window parts below were built by ``make synth`` for commit ``202d781``. The 
      - 50 s
      - 1.27
    * - ``bfec_sc_win_commit``
-     - 344,957
-     - 15,068
-     - 42,962
+     - 264,308
+     - 14,776
+     - 33,460
      - 0
-     - -548 (``i_dq_count`` to ``o_commit``)
-     - 4 min 37 s
-     - 1.30
+     - 43
+     - 1 min 41 s
+     - 1.19
    * - ``bfec_sc_win_track``
      - 150,126
      - 2,048
@@ -416,21 +419,21 @@ The window parts below were built by ``make synth`` for commit ``202d781``. The 
      - 4 min 10 s
      - 1.04
    * - ``bfec_sc_win_dq``
-     - 108,084
-     - 11,808
-     - 14,732
+     - 100,866
+     - 12,128
+     - 13,995
      - 0
-     - -334 (``i_query_code`` to ``o_query_hit``)
-     - 2 min 32 s
-     - 0.75
+     - 71
+     - 30 s
+     - 0.55
    * - ``bfec_sc_win_mem``
      - 451,365
      - 15
      - 397,837
      - 224
      - 0
-     - 16 min 8 s
-     - 2.43
+     - 2 min 18 s
+     - 2.59
    * - ``bfec_sc_win_drain``
      - 65,533
      - 9,336
@@ -440,7 +443,7 @@ The window parts below were built by ``make synth`` for commit ``202d781``. The 
      - 2 min 8 s
      - 0.35
 
-Cells and area include the macros. The negative slacks are paths from an input straight to an output of the part, which the unit port budget leaves 20% of the period. Inside the window these ports connect to registers of the neighbouring parts.
+Cells and area include the macros. The negative slacks are paths from an input straight to an output of the part, which the unit port budget leaves 20% of the period. Inside the window these ports connect to registers of the neighbouring parts. The block memory netlist of ``325ef47`` has the same cells, flops and area as before the lane-field fix, which lies in the window top.
 
 The inner decoder's sub-module tops (``bfec_ldpc_cnu``, ``bfec_ldpc_layer`` with ``LAYER=0``, ``bfec_ldpc_codeword``) are in ``syn/modules.mk`` too. ``bfec_ldpc_codeword`` and the check-node tree with its extra register stage did not exist at ``cf9b300``, so these were built from commit ``da9d0d1`` with this flow, and the figures below describe that commit. Two small changes of the decoder came after it (the odd tree node and the last message-delay stage).
 
@@ -781,6 +784,8 @@ The run is four-state from unknown flops and RAM words, with the reset of 8 cycl
      - 315,217
      - pass
      - 41 s, 2.3 GB
+
+The table describes the netlists of ``202d781``. On the netlists of ``325ef47``, which hold the lane-field fix below, the two cases that failed were run again after ``make synth``. ``make gls-unit-noise-free-bfec_sc_win_mem`` passed in 1 min 16 s and 2.5 GB, and ``make gls-unit-noise-free-bfec_sc_window`` (2,101,812 cells) in 1 min 59 s and 6.6 GB. In both, four frames came out in order and matched the model in all 4,002 checks, and the control outputs were known in all 3,017 cycles out of reset. Their lines were taken out of ``dv/known_failures.txt``.
 
 Unknown data from the block memory
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
