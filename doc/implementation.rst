@@ -810,16 +810,17 @@ Whole netlist
 
 That failure has the signature of the block-memory pessimism above. The rule now starts in four states from unknown flops and RAM words, checks the control outputs in every cycle with ``+known_check``, and passes the testbench's own DPI library, which it had left out since the top-level testbench moved its frame exchange into ``dv/tb/bfec_tb.c``.
 
-A third attempt ran on the linked netlist of ``202d781`` with the window top synthesized again from a copy of ``bfec_sc_window.sv`` in which the lane fields are zero while their strobes are low, joined with the unchanged window parts. It passed. Four frames came out in order and matched the model, with the RTL latency of 1,647 cycles, and the eight control outputs were known in all 3,017 cycles out of reset (``make gls-top-noise-free``, 5 min 55 s, 9.6 GB). The window top grew by 128 cells, and its synthesis estimate moved from 179 to 184 ps short of the clock on a path that does not pass through the change. Until that change is in the design, the linked netlist of the committed RTL carries the block-memory failure, as the window's own case above shows.
+A third attempt ran on the linked netlist of ``202d781`` with the window top synthesized again from a copy of ``bfec_sc_window.sv`` in which the lane fields are zero while their strobes are low, joined with the unchanged window parts. It passed. Four frames came out in order and matched the model, with the RTL latency of 1,647 cycles, and the eight control outputs were known in all 3,017 cycles out of reset (``make gls-top-noise-free``, 5 min 55 s, 9.6 GB). The window top grew by 128 cells, and its synthesis estimate moved from 179 to 184 ps short of the clock on a path that does not pass through the change. Until that change is in the design, the linked netlist of the committed RTL carries the block-memory failure, as the window's own case above shows. The change is in ``325ef47``. On its linked netlist (5,399,201 cells) ``make gls-top-noise-free`` passed as well: four frames in order and equal to the model, the latency of 1,647 cycles, and the eight control outputs known in all 3,017 cycles out of reset, in 3 min 55 s and 9.2 GiB (9,663,260 kB).
 
 Not run
 -------
 
-- Layout of ``bfec_framer`` (584,264 cells). By the handoff's 29 minutes for 376,436 cells it needs about 45 minutes alone on the machine, and the lock was taken by the full synthesis, the handoff, the gate-level runs of the linked netlist and the two short layouts until too late to finish it by the end of the session.
+- Layout of ``bfec_framer`` (584,264 cells). By the handoff's 29 minutes for 376,436 cells it needs about 45 minutes alone on the machine, and the machine's one large job was taken by the full syntheses, the handoff, the gate-level runs of the linked netlist and the two short layouts until too late to finish it by the end of the session.
 - Layout of ``bfec_ldpc_dec`` and ``bfec_sc_window`` whole (see Units not laid out whole), and of ``bfec_ldpc_codeword`` and the window parts other than the drain.
 - The second attempt at ``bfec_sc_win_drain``. Its constraints are in place (``syn/bfec_sc_win_drain.sdc``), but the layout takes about 37 minutes and did not fit before the end of the session.
 - ``bfec_tx`` again on the current design. Its layout describes ``cf9b300`` or earlier.
+- Layouts at ``325ef47``. The routed ``bfec_regs`` and ``bfec_handoff`` describe ``202d781``, and their RTL has changed since for the boundary registers.
 - Equivalence of any netlist of ``make synth`` before layout. The full design is not checked for equivalence as a whole.
 - The reset check on the routed netlist of ``bfec_outer_dec``, which was not laid out again.
 - A timing of the linked design with its large nets buffered. The negative paths between units above are therefore judged by where they lose their time, not by a closed figure.
-- A passing gate-level run of the top-level noise-free case (see Gate-level simulation).
+- A gate-level run of any top-level case other than the noise-free one.
