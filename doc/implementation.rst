@@ -40,9 +40,9 @@ Two slacks are given for each unit:
 
 On the units that were routed (see Layout), the routed slack at the slow corner was better than the estimate. The ideal-clock slack was pessimistic for ``bfec_regs``, ``bfec_bch_dec`` and ``bfec_outer_dec`` but optimistic for ``bfec_rx_out`` at ``cf9b300`` (125 ps before layout, 67 ps after), so it bounds nothing either way. It still ranks the paths that need attention.
 
-The table describes the RTL of commit ``202d781`` and was built by ``make synth``, which runs ``make synth-<unit>`` for every unit. The five largest units ran one after another with ``SYN_THREADS=8``, and the smaller ones beside them with 2 threads, while other members' simulations kept the machine at a load of 13 to 51. The netlists of ``bfec_bch_dec`` and ``bfec_outer_dec`` were kept from the earlier build (``cf9b300``), because none of their sources has changed since then except a comment in ``syn/bfec.sdc`` and two constants of ``bfec_pkg`` that only the handoff reads. Their times are those of that build.
+The table describes the RTL of commit ``325ef47`` and was built by ``make synth``, which runs ``make synth-<unit>`` for every unit (see Full design for which netlists each run rebuilt). The five largest units ran one after another with ``SYN_THREADS=8``, and the smaller ones beside them with 2 threads, while other members' simulations kept the machine at a load of 13 to 51. ``bfec_regs`` and ``bfec_handoff`` changed after ``202d781`` and were synthesized again, the handoff with 8 threads. The netlists of ``bfec_bch_dec`` and ``bfec_outer_dec`` were kept from the build of ``cf9b300``, because none of their sources has changed since then except a comment in ``syn/bfec.sdc`` and constants of ``bfec_pkg`` that they do not read. Their times are those of that build.
 
-.. list-table:: Synthesis at the slow corner (``make synth-<unit>``, commit ``202d781``)
+.. list-table:: Synthesis at the slow corner (``make synth-<unit>``, commit ``325ef47``)
    :header-rows: 1
 
    * - Unit
@@ -55,13 +55,13 @@ The table describes the RTL of commit ``202d781`` and was built by ``make synth`
      - Wall time
      - Peak memory (GiB)
    * - ``bfec_regs``
-     - 4,446
-     - 932
-     - 606
+     - 4,428
+     - 938
+     - 609
      - 0
-     - 4
-     - 97
-     - 3 s
+     - 39
+     - 171
+     - 2 s
      - 0.08
    * - ``bfec_bch_dec``
      - 17,261
@@ -100,14 +100,14 @@ The table describes the RTL of commit ``202d781`` and was built by ``make synth`
      - 1 min 45 s
      - 1.77
    * - ``bfec_handoff``
-     - 376,436
-     - 64,107
-     - 50,428
+     - 376,525
+     - 64,109
+     - 50,385
      - 0
-     - 205
-     - 366
-     - 2 min 2 s
-     - 2.07
+     - 226
+     - 372
+     - 2 min 25 s
+     - 2.02
    * - ``bfec_framer``
      - 584,264
      - 84,851
@@ -127,23 +127,23 @@ The table describes the RTL of commit ``202d781`` and was built by ``make synth`
      - 12 min 25 s
      - 10.36
    * - ``bfec_sc_window`` (joined from its parts)
-     - 2,190,336
-     - 183,810
-     - 629,826
+     - 2,101,812
+     - 183,838
+     - 618,496
      - 224
-     - -179 (between parts)
+     - -188 (between parts)
      - see Full design
      - see Sub-module tops
      - 3.84 (largest part)
 
-Cells include the macros. Area is the Liberty cell area and includes the macros: 22,015 um2 for the eight ``fakeram7_256x256`` of ``bfec_rx_out`` and 339,900 um2 for the 224 ``fakeram7_64x256`` of ``bfec_sc_window``. The window's figures are the sums over its top and parts, with ten ``bfec_bch_dec``. Its estimate is that of the window top, which is synthesized with the parts as black boxes and times the paths between them (4 min 10 s, 1.43 GiB).
+Cells include the macros. Area is the Liberty cell area and includes the macros: 22,015 um2 for the eight ``fakeram7_256x256`` of ``bfec_rx_out`` and 339,900 um2 for the 224 ``fakeram7_64x256`` of ``bfec_sc_window``. The window's figures are the sums over its top and parts, with ten ``bfec_bch_dec``. Its estimate is that of the window top, which is synthesized with the parts as black boxes and times the paths between them (1 min 43 s, 1.59 GiB).
 
 Synthesis checks its own steps. It proved every step for ``bfec_regs``, ``bfec_bch_dec``, ``bfec_ldpc_dec`` and the top's own logic. For ``bfec_outer_dec``, ``bfec_rx_out``, ``bfec_tx``, ``bfec_handoff`` and ``bfec_framer`` it checked a few steps by simulation only (at most 129 in any unit). Of the window top it left 140,757 of 147,233 word-level steps open, and of the records part 167 of 1,205. None of this replaces the equivalence check below, which was run on the routed units only.
 
 Worst paths
 ~~~~~~~~~~~
 
-Every unit meets the clock by the estimate, ``bfec_rx_out``, ``bfec_regs`` and ``bfec_bch_dec`` by less than 10 ps. These paths set the figures above and are the first to check when a unit is laid out.
+Every unit meets the clock by the estimate, ``bfec_rx_out`` and ``bfec_bch_dec`` by less than 10 ps. These paths set the figures above and are the first to check when a unit is laid out.
 
 .. list-table::
    :header-rows: 1
@@ -157,17 +157,17 @@ Every unit meets the clock by the estimate, ``bfec_rx_out``, ``bfec_regs`` and `
      - ``u_rec/o_rmw_lanes``
      - ``u_mem/i_col_read``
      - from the records part to the block memory part, through the window top
-     - -179 (estimate of the window top)
+     - -188 (estimate of the window top)
    * - ``bfec_rx_out``
      - ``u_chk.job_list_r``
      - ``u_chk.o_set_fail``
      - ``bfec_rx_out_chk.sv`` line 112 to line 200
      - 2 (estimate)
    * - ``bfec_regs``
-     - ``i_psel``
-     - ``o_rx_en_nxt``
-     - ``bfec_regs.sv`` line 220, input to output
-     - 4 (estimate)
+     - ``i_rst_n``
+     - ``o_pslverr``
+     - ``bfec_regs.sv``, input to output
+     - 39 (estimate)
    * - ``bfec_bch_dec``
      - ``split_9_r``
      - ``log_10_r``
@@ -189,10 +189,10 @@ Every unit meets the clock by the estimate, ``bfec_rx_out``, ``bfec_regs`` and `
      - ``bfec_tx_gear.sv`` line 82 to the coarse shift register
      - 57 (estimate)
    * - ``bfec_handoff``
-     - ``rls_valid_r``
-     - ``u_tile.o_tile``
-     - ``bfec_handoff.sv`` line 173 to ``bfec_handoff_tile.sv``, the tile output register
-     - 205 (estimate)
+     - ``i_valid``
+     - ``u_burst.rd_ptr_r``
+     - ``bfec_handoff.sv`` to ``bfec_handoff_burst.sv``, the queue's read pointer
+     - 226 (estimate)
    * - ``bfec_ldpc_dec``
      - ``valid_r[12]``
      - ``u_cnu.q_r``
@@ -204,78 +204,88 @@ The check-node tree, which missed by 278 ps with an ideal clock at ``cf9b300``, 
 Full design
 ~~~~~~~~~~~
 
-``make synth`` builds the full design bottom-up. Every unit of ``bfec_top`` is synthesized alone, as by ``make synth-<unit>``. ``bfec_top`` is then synthesized with the units as black boxes, which leaves its own logic: the LLR input register, the registered receive resets and the port gates of the output stage (17,343 cells, 5,768 flops). The top netlist is linked over the unit netlists as they are, with nothing synthesized again, and timed as a whole at the slow corner with ``syn/bfec.sdc``. Results go to ``build/syn/bfec_top/linked``, and ``build/syn/bfec_top/netlists.f`` lists the netlists that make up the design. A unit netlist is built again only when its sources, the constraints or the synthesis script change.
+``make synth`` builds the full design bottom-up. Every unit of ``bfec_top`` is synthesized alone, as by ``make synth-<unit>``. ``bfec_top`` is then synthesized with the units as black boxes, which leaves its own logic: the LLR input register, the registered receive resets with their copies for the window, and the port gates of the output stage. The top netlist is linked over the unit netlists as they are, with nothing synthesized again, and timed as a whole at the slow corner with ``syn/bfec.sdc``. Results go to ``build/syn/bfec_top/linked``, and ``build/syn/bfec_top/netlists.f`` lists the netlists that make up the design. A unit netlist is built again only when its sources, the constraints or the synthesis script change.
 
-We do not synthesize ``bfec_sc_window`` whole, because it needed 14.5 GiB alone at ``cf9b300``. Its parts (``syn/modules.mk``) are synthesized alone instead: the scheduler, syndrome store, records, commit stage, tracker, delta queues, block memory, drain and one ``bfec_bch_dec``, which the ten decoder instances share. The window top is synthesized with these as black boxes and its flip logic built in, and the part netlists are appended to its own. Note that a part taken alone gets the unit port budget on every port, so a part with a path from input to output (the records, commit stage, tracker and delta queues) is built for a budget it cannot meet.
+We do not synthesize ``bfec_sc_window`` whole, because it needed 14.5 GiB alone at ``cf9b300``. Its parts (``syn/modules.mk``) are synthesized alone instead: the scheduler, syndrome store, records, commit stage, tracker, delta queues, block memory, drain and one ``bfec_bch_dec``, which the ten decoder instances share. The window top is synthesized with these as black boxes and its flip logic built in, and the part netlists are appended to its own. A part taken alone gets the unit port budget on every port, unless ``syn/modules.mk`` names its own constraints (the commit stage and the delta queues).
 
-The run below describes commit ``202d781`` and was timed by ``tools/time_top.tcl`` as committed in ``4638fcc``. Every unit netlist was current when the link ran. The link ran with ``SYN_THREADS=4``.
+Two full runs were made. The first describes commit ``202d781``. The second describes ``325ef47``, which adds the boundary registers below, the window's second timing pass on its commit stage and delta queues, and the lane-field fix of the block memory (see Gate-level simulation). For the second run, the netlists of ``bfec_regs``, ``bfec_handoff`` and ``bfec_top`` were built from ``5890599``, whose sources for these three are those of ``325ef47``. The commit stage, delta queues, block memory and window top were synthesized again (``make -j3 SYN_THREADS=3 synth``, 12 min 12 s with the link), and every other netlist was kept from the first run. Both links ran with ``tools/time_top.tcl`` as committed in ``4638fcc``.
 
-.. list-table:: Full design linked from the unit netlists (``make synth``, commit ``202d781``)
+.. list-table:: Full design linked from the unit netlists (``make synth``)
    :header-rows: 1
 
    * - Item
-     - Value
+     - ``325ef47``
+     - ``202d781``
    * - cells (macros included)
+     - 5,399,201
      - 5,493,414
    * - flops
+     - 740,481
      - 740,427
    * - area (um2, macros included)
+     - 1,087,719
      - 1,098,760
    * - macros
-     - 232 (224 ``fakeram7_64x256``, 8 ``fakeram7_256x256``)
+     - 232
+     - 232
    * - worst setup slack, ideal clock
+     - -1,315.0 ps
      - -3,253.3 ps
    * - total negative slack
+     - -63,992,495 ps
      - -80,863,916 ps
    * - link and timing
+     - 8 min 10 s, 6.33 GiB peak
      - 8 min 42 s, 6.42 GiB peak
 
-The link and its reports no longer need most of the machine. At ``cf9b300`` the same step reached 21.7 GiB (22,802,844 kB) and was stopped in the reports of paths between units. Those reports called ``report_checks`` for every ordered pair of units, from every cell of one unit to every cell of the other. The link itself takes 5.8 GiB, so the filters over millions of cells held about 16 GiB. The reports now go through the nets of ``bfec_top`` itself, grouped by the unit that drives them, because the link flattens the units and every path from one unit into another passes one of these 26,679 nets. The run logs time and memory after each step:
+The macros are 224 ``fakeram7_64x256`` and 8 ``fakeram7_256x256``. The link and its reports no longer need most of the machine. At ``cf9b300`` the same step reached 21.7 GiB (22,802,844 kB) and was stopped in the reports of paths between units. Those reports called ``report_checks`` for every ordered pair of units, from every cell of one unit to every cell of the other. The link itself takes 5.6 GiB, so the filters over millions of cells held about 16 GiB. The reports now go through the nets of ``bfec_top`` itself (20,918 at ``325ef47``), grouped by the unit that drives them, because the link flattens the units and every path from one unit into another passes one of these nets. The run logs time and memory after each step:
 
-.. list-table:: Steps of the link (``make synth``, ``STEP`` lines of ``build/syn/bfec_top/linked/time.log``)
+.. list-table:: Steps of the link at ``325ef47`` (``make synth``, ``STEP`` lines of ``build/syn/bfec_top/linked/time.log``)
    :header-rows: 1
 
    * - Step
      - Wall time
      - Resident after the step (GiB)
    * - read libraries
-     - 0.2 s
+     - 0.1 s
      - 0.02
    * - read and link the nine netlists
-     - 1 min 16 s
-     - 5.77
+     - 1 min 54 s
+     - 5.63
    * - worst and total slack
-     - 23 s
-     - 5.95
+     - 21 s
+     - 5.81
    * - 40 worst paths, 1,000 worst endpoints
-     - 48 s
-     - 5.95
+     - 39 s
+     - 5.81
    * - slew, capacitance and fan-out violators
-     - 17 s
-     - 5.95
+     - 16 s
+     - 5.81
    * - boundary nets
      - 17 s
-     - 5.95
+     - 5.81
    * - paths between units, 100 endpoints for each driving unit
-     - 4 min 6 s
-     - 6.42
+     - 3 min 12 s
+     - 6.33
    * - every negative endpoint through a boundary net
-     - 29 s
-     - 6.42
+     - 19 s
+     - 6.33
    * - paths at the top ports
-     - 1 min 6 s
-     - 6.42
+     - 1 min 11 s
+     - 6.33
 
-The thread count was not varied, so its share of the memory is not known. The unit syntheses that ``make synth`` ran before the link are in the synthesis table above. The largest of them, the inner decoder, peaked at 10.4 GiB.
+The thread count was 4 in the first run and 3 in the second and was not varied on its own, so its share of the memory is not known. The largest unit synthesis, the inner decoder, peaked at 10.4 GiB.
 
-The linked timing has no placement, no clock tree and no buffering of large nets, and its wires are estimated from the area of the whole design, which is far larger than that of any unit. It is pessimistic in the same way as the ideal-clock figures of the units, and more so. For example the path from ``i_penable`` to ``u_regs/u_ber.frames_r`` keeps 129 ps in ``bfec_regs`` alone and -57 ps here, with the same input budget and the same cells.
+The linked timing has no placement, no clock tree and no buffering of large nets, and its wires are estimated from the area of the whole design, which is far larger than that of any unit. It is pessimistic in the same way as the ideal-clock figures of the units, and more so. For example the path from ``i_penable`` to ``u_regs/u_ber.frames_r`` kept 129 ps in ``bfec_regs`` alone and -57 ps in the linked design of ``202d781``, with the same input budget and the same cells.
+
+At ``325ef47`` the 1,000 worst endpoints all lie inside the window, from registers of the records part (``u_rec/ev_r``) to the write data pins of the block memory macros (``u_mem/.../u_macro/wd_in``), worst -1,315 ps. The window top, synthesized with its parts as black boxes, misses by 188 ps by the estimate on the same crossing between parts (``u_rec/o_rmw_lanes`` to ``u_mem/i_col_read``). These paths lie inside the window, and they have been passed to the window's owner.
 
 Paths between units and at the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Every endpoint is counted once, by its worst path through a net of ``bfec_top``. Pairs that do not appear in the table had no endpoint among the 100 worst of their driving unit and no negative one. The row from the window to itself is a window output that the window also reads, whose net takes the top's name after the link.
 
-.. list-table:: Worst paths between units (``make synth``, ``build/syn/bfec_top/linked/crossing_pairs.txt``)
+.. list-table:: Worst paths between units at ``325ef47`` (``make synth``, ``build/syn/bfec_top/linked/crossing_pairs.txt``)
    :header-rows: 1
 
    * - From
@@ -284,38 +294,28 @@ Every endpoint is counted once, by its worst path through a net of ``bfec_top``.
      - Negative endpoints
      - Worst path
    * - top
-     - ``u_sc_window``
-     - -3,253.3
-     - 8,928
-     - ``rx_rst_n_r[3]`` to ``u_sched/o_issue[23]``
-   * - ``u_handoff``
-     - ``u_sc_window``
-     - -336.5
-     - 1,708
-     - ``o_blk_start`` to ``u_sched/o_issue[23]``; the negative endpoints are the enables of ``u_syn/data_r`` from ``o_blk_done``, worst -123
-   * - top
-     - top
-     - -187.6
-     - 5,729
-     - ``i_llr_valid`` to the enables of the LLR input register ``llr_r``
-   * - top
      - ``u_rx_out``
-     - -129.0
-     - 3
-     - ``i_rx_tready`` through the output-stage gate to ``u_axi.corr_count_r[5]``
+     - -83.0
+     - 2
+     - ``i_rx_tready`` to ``u_axi.corr_count_r[5]``
    * - top
      - ``u_regs``
-     - -57.4
-     - 16
-     - ``i_penable`` to ``u_ber.frames_r``
+     - -16.4
+     - 4
+     - ``i_rst_n`` to ``rdata_r[4]``
+   * - ``u_handoff``
+     - ``u_sc_window``
+     - 114.1
+     - 0
+     -
+   * - top
+     - top
+     - 127.7
+     - 0
+     -
    * - top
      - ``u_tx``
      - 256.3
-     - 0
-     -
-   * - ``u_framer``
-     - ``u_handoff``
-     - 404.0
      - 0
      -
    * - ``u_rx_out``
@@ -325,7 +325,7 @@ Every endpoint is counted once, by its worst path through a net of ``bfec_top``.
      - ``u_axi.tkeep_r`` to ``o_rx_tkeep``
    * - ``u_sc_window``
      - ``u_sc_window``
-     - 491.6
+     - 508.7
      - 0
      -
    * - ``u_sc_window``
@@ -333,9 +333,14 @@ Every endpoint is counted once, by its worst path through a net of ``bfec_top``.
      - 607.1
      - 0
      -
+   * - ``u_framer``
+     - ``u_handoff``
+     - 785.3
+     - 0
+     -
    * - ``u_regs``
      - ``u_tx``
-     - 972.7
+     - 971.6
      - 0
      -
    * - ``u_outer_dec``
@@ -345,24 +350,22 @@ Every endpoint is counted once, by its worst path through a net of ``bfec_top``.
      -
    * - ``u_ldpc_dec``
      - ``u_handoff``
-     - 1,330.4
+     - 1,301.3
      - 0
      -
 
-The paths to the top outputs keep at least 284 ps (``i_rst_n`` to ``o_line_valid``).
+The paths to the top outputs keep at least 128 ps (``i_rst_n`` to ``o_pslverr``).
 
-Every negative path between units starts at a flop that already sits at the boundary: the receive reset copy ``rx_rst_n_r[3]`` in ``bfec_top`` or an output register of the handoff (``o_blk_start``, ``o_blk_done``). A further register at the boundary would therefore not shorten them. Each loses its time in one unbuffered net. ``rx_rst_n_r[3]`` drives 389 loads in the window through one ``INVx1`` (2,372 ps) with a slew of 5.2 ns, and the next two gates of the scheduler's reset logic take another 1,885 ps behind that slew. The same path in the scheduler built alone starts 833 ps late by its input budget and keeps 30 ps by the estimate, which buffers the net. ``o_blk_done`` fans out to the write enables of the syndrome store. We therefore changed no RTL for them. They are closed only by layout, and no layout of the window or of the top has been run to show it.
+At ``202d781`` 16,384 endpoints had a negative worst path between units or from a top port. The window took 8,928 of them from the top's receive reset copy ``rx_rst_n_r[3]`` (worst -3,253 ps) and 1,708 from the handoff's block strobes (worst -336 ps, ``o_blk_start`` to ``u_sched/o_issue[23]``). The LLR input register took 5,729 from ``i_llr_valid`` (-188 ps), and ``i_rx_tready`` and ``i_penable`` took 3 and 16 (-129 and -57 ps). Each of these paths started at a flop or a port and lost its time in one unbuffered net. ``rx_rst_n_r[3]`` drove 389 loads in the window through one ``INVx1`` (2,372 ps) with a slew of 5.2 ns, and the next two gates of the scheduler's reset logic took another 1,885 ps behind that slew. The RTL of ``325ef47`` therefore gives the window one reset flop for its own logic, one for each part and one for each component decoder, and the handoff two flops for each block strobe, one for each load group of the window top. The LLR input register loads every cycle, so ``i_llr_valid`` drives only its valid bit, ``i_rx_tready`` reaches the output stage without the reset gate, and the register file decodes a configuration write in the setup phase. No unit changes a cycle. The reset, strobe and LLR-valid paths now meet in the linked timing, and ``i_rx_tready`` misses by 83 ps instead of 129.
 
-The three port paths end at registers or gates that see the port within a few cells. The top's own synthesis keeps 100 ps on ``i_llr_valid`` by the estimate, with the net buffered. ``i_rx_tready`` passes the output stage's gate with ``out_rst_n_r`` in ``bfec_top`` before it reaches ``u_rx_out``, so it has one gate more than in ``bfec_rx_out`` alone. That gate is the closest of these to a real miss, and it is left for the layout of the top.
-
-Inside the units the linked timing lists nothing below the reset paths, because the 1,000 worst endpoints all start at ``rx_rst_n_r[3]``. The window top, synthesized with its parts as black boxes, misses by 179 ps by the estimate between the records part and the block memory part (``u_rec/o_rmw_lanes`` to ``u_mem/i_col_read``) through its own logic. That path lies inside the window, and it has been passed to the window's owner.
+The two negative port paths that remain start at a top input with the same 833 ps budget that the unit had alone, and end in the unit a few gates later. ``bfec_rx_out`` with the same RTL and budget was routed with 103 ps of setup slack at the slow corner (see Layout), so the miss of ``i_rx_tready`` is the pessimism of the linked timing. The ``i_rst_n`` path of ``bfec_regs`` keeps 39 ps by the unit's own estimate. Neither has been confirmed by a layout of the top.
 
 Sub-module tops
 ---------------
 
 ``syn/modules.mk`` names the sub-modules that synthesis and the router take as tops, with their file lists, parameter overrides (``NAME=VALUE``) and layout settings. ``make synth-<module>``, ``make pnr-<module>`` and ``make eq-<module>`` work on them as on a unit. The window parts have thousands of pins on a small core, so their pins take every routing track.
 
-The window parts below were built by ``make synth`` for commit ``202d781``. The scheduler, commit stage, tracker and delta queues changed since ``cf9b300`` and were synthesized again, the first with 2 threads and the others beside the large units. The syndrome store, records, block memory and drain are unchanged since then and kept their netlists, with the figures of the build that made them.
+The window parts below were built by ``make synth`` and describe commit ``325ef47``. The scheduler and tracker were synthesized for ``202d781`` with 2 threads beside the large units, and the commit stage, delta queues and block memory again for ``325ef47`` with 3 threads each, on a machine with little else running. The commit stage and delta queues now read their own port budgets (``syn/bfec_sc_win_commit.sdc``, ``syn/bfec_sc_win_dq.sdc``). The syndrome store, records and drain are unchanged since ``cf9b300`` and kept their netlists, with the figures of the build that made them.
 
 .. list-table:: Sub-modules synthesized alone at the slow corner (``make synth-<module>``)
    :header-rows: 1
@@ -400,13 +403,13 @@ The window parts below were built by ``make synth`` for commit ``202d781``. The 
      - 50 s
      - 1.27
    * - ``bfec_sc_win_commit``
-     - 344,957
-     - 15,068
-     - 42,962
+     - 264,308
+     - 14,776
+     - 33,460
      - 0
-     - -548 (``i_dq_count`` to ``o_commit``)
-     - 4 min 37 s
-     - 1.30
+     - 43
+     - 1 min 41 s
+     - 1.19
    * - ``bfec_sc_win_track``
      - 150,126
      - 2,048
@@ -416,21 +419,21 @@ The window parts below were built by ``make synth`` for commit ``202d781``. The 
      - 4 min 10 s
      - 1.04
    * - ``bfec_sc_win_dq``
-     - 108,084
-     - 11,808
-     - 14,732
+     - 100,866
+     - 12,128
+     - 13,995
      - 0
-     - -334 (``i_query_code`` to ``o_query_hit``)
-     - 2 min 32 s
-     - 0.75
+     - 71
+     - 30 s
+     - 0.55
    * - ``bfec_sc_win_mem``
      - 451,365
      - 15
      - 397,837
      - 224
      - 0
-     - 16 min 8 s
-     - 2.43
+     - 2 min 18 s
+     - 2.59
    * - ``bfec_sc_win_drain``
      - 65,533
      - 9,336
@@ -440,7 +443,7 @@ The window parts below were built by ``make synth`` for commit ``202d781``. The 
      - 2 min 8 s
      - 0.35
 
-Cells and area include the macros. The negative slacks are paths from an input straight to an output of the part, which the unit port budget leaves 20% of the period. Inside the window these ports connect to registers of the neighbouring parts.
+Cells and area include the macros. The negative slacks are paths from an input straight to an output of the part, which the unit port budget leaves 20% of the period. Inside the window these ports connect to registers of the neighbouring parts. The block memory netlist of ``325ef47`` has the same cells, flops and area as before the lane-field fix, which lies in the window top.
 
 The inner decoder's sub-module tops (``bfec_ldpc_cnu``, ``bfec_ldpc_layer`` with ``LAYER=0``, ``bfec_ldpc_codeword``) are in ``syn/modules.mk`` too. ``bfec_ldpc_codeword`` and the check-node tree with its extra register stage did not exist at ``cf9b300``, so these were built from commit ``da9d0d1`` with this flow, and the figures below describe that commit. Two small changes of the decoder came after it (the odd tree node and the last message-delay stage).
 
@@ -460,6 +463,7 @@ The flow settings are:
    :header-rows: 1
 
    * - Unit
+     - Commit
      - Die (um)
      - Instances
      - Signal nets
@@ -470,16 +474,18 @@ The flow settings are:
      - BC setup (ps)
      - BC hold (ps)
    * - ``bfec_regs``
-     - 38.5 x 38.5
-     - 9,575
-     - 4,718
+     - ``202d781``
+     - 40.7 x 40.7
+     - 10,693
+     - 5,319
      - 0
      - 0
-     - 269.9
-     - 49.6
-     - 320.7
-     - 15.8
+     - 80.6
+     - 49.5
+     - 226.2
+     - 15.9
    * - ``bfec_bch_dec``
+     - ``cf9b300`` or earlier
      - 68.3 x 68.3
      - 37,379
      - 17,824
@@ -490,6 +496,7 @@ The flow settings are:
      - 1,043.1
      - 26.3
    * - ``bfec_outer_dec``
+     - ``cf9b300`` or earlier
      - 145.6 x 145.6
      - 165,810
      - 74,903
@@ -500,16 +507,18 @@ The flow settings are:
      - 794.7
      - 13.4
    * - ``bfec_rx_out``
+     - ``202d781``
      - 320.2 x 320.2
-     - 482,502
-     - 201,110
+     - 474,524
+     - 202,004
      - 0
      - 0
-     - 67.0
-     - 61.0
-     - 706.6
-     - 11.3
+     - 103.4
+     - 65.2
+     - 734.8
+     - 9.6
    * - ``bfec_tx``
+     - ``cf9b300`` or earlier
      - 319.0 x 319.0
      - 753,607
      - 364,124
@@ -519,10 +528,23 @@ The flow settings are:
      - 58.4
      - 206.5
      - 16.4
+   * - ``bfec_handoff``
+     - ``202d781``
+     - 383.6 x 383.6
+     - 1,066,629
+     - 496,201
+     - 0
+     - 0
+     - 79.3
+     - 39.2
+     - 706.5
+     - 11.3
 
-Instances include tap, fill and decap cells and the buffers that repair adds. The total negative slack was 0 at both corners for every unit in the table. The layout itself, from floorplan to the corner report, took 2 min 34 s for ``bfec_regs``, 2 min 10 s for ``bfec_bch_dec``, 7 min 57 s for ``bfec_outer_dec`` and 13 min 10 s for ``bfec_rx_out``. ``make pnr`` (both small units with synthesis and equivalence) took 6 min 51 s. ``bfec_tx`` took 55 min 27 s with ``PNR_CORES=6`` on a machine at a load of 40 to 80, and peaked at 5.4 GB in detailed routing. Its global route first overflowed on 7,255 tracks and ended with 494 edges over their adjusted capacity, each with free tracks left, and detailed routing finished with no violation.
+Instances include tap, fill and decap cells and the buffers that repair adds. The total negative slack was 0 at both corners for every unit in the table. The layout itself, from floorplan to the corner report, took 1 min 28 s for ``bfec_regs`` at ``202d781`` with ``PNR_CORES=8``, 2 min 10 s for ``bfec_bch_dec``, 7 min 57 s for ``bfec_outer_dec`` and 18 min 11 s for ``bfec_rx_out`` at ``202d781`` with ``PNR_CORES=8``, where it peaked at 3.1 GB. Its routed netlist was proved equal to its RTL and passed the reset check in the same run of ``make pnr-bfec_rx_out`` (22 min 13 s in all). The fast-corner hold slack of ``bfec_rx_out`` (9.6 ps) is below the 10 ps margin that hold repair aims at but not negative, so the layout passes. ``make pnr`` (both small units with synthesis and equivalence) took 6 min 51 s at ``cf9b300``. The routed ``bfec_regs`` of ``202d781`` was proved equal to its RTL and passed the reset check with every output known, by ``make pnr-bfec_regs`` in 1 min 38 s. ``bfec_tx`` took 55 min 27 s with ``PNR_CORES=6`` on a machine at a load of 40 to 80, and peaked at 5.4 GB in detailed routing. Its global route first overflowed on 7,255 tracks and ended with 494 edges over their adjusted capacity, each with free tracks left, and detailed routing finished with no violation.
 
-``bfec_outer_dec`` (68,799 cells), ``bfec_rx_out`` (160,833 cells with eight macros) and ``bfec_tx`` (314,489 cells) are past 40,000 cells and were laid out whole from the same config and constraints, by ``make pnr-<unit>``. They are not part of ``make pnr``.
+``bfec_handoff`` was laid out for the first time, from the netlist of ``202d781``, with ``PNR_CORES=8`` while the lock kept other layouts and syntheses off the machine. Its first attempt stopped at pin placement, because 24,404 pins do not fit the 14,052 positions that a core at 45% utilization has at every second track. ``syn/modules.mk`` therefore gives the handoff a core at 35% utilization and pins on every track. From floorplan to the corner report it took 29 min 19 s, and it peaked at 6.2 GB (6,246,468 kB) in detailed routing. Hold repair at the clock tree stage found 2,609 endpoints short and inserted 37,592 buffers. The global route first overflowed on 32,275 tracks and ended with one track over on one edge, and detailed routing finished with no violation. Its routed netlist (480,066 cells without tap and fill) left reset with every control output known in all 17 checks of ``make gls-reset-routed-bfec_handoff`` (7 s, 0.6 GB).
+
+``bfec_outer_dec``, ``bfec_rx_out``, ``bfec_tx`` and ``bfec_handoff`` are past 40,000 cells and were laid out whole from the same config and constraints, by ``make pnr-<unit>``. They are not part of ``make pnr``.
 
 Sub-modules are laid out by ``make pnr-<module>`` with the same config and constraints. The window parts and the inner decoder's sub-modules place their pins on every routing track (``PLACE_PINS_ARGS`` in ``syn/modules.mk``), because the first attempt at ``bfec_sc_win_drain`` stopped at pin placement with 9,389 pins for 6,036 positions.
 
@@ -578,10 +600,16 @@ Sub-modules are laid out by ``make pnr-<module>`` with the same config and const
      - 21.7
      - 23 min 17 s
 
-``bfec_sc_win_drain`` misses hold at both corners on about 8,000 endpoints, by up to 53 ps. Each is a path from an input port, which the constraints give a minimum delay of 20 ps, through a few gates into a row register whose clock arrives 140 ps after the ideal edge. Hold repair inserted 16,684 buffers at the clock tree stage and stopped at its buffer limit. The input budget assumes an ideal clock at the launching neighbour, while the router measures a propagated clock at the capturing register, so a block whose inputs feed registers almost directly misses hold by about its clock insertion delay. Inside the window these inputs come from the block memory and its read registers, on the same clock tree. This was one attempt. A second would need an input minimum delay that includes the launching clock's latency, which is a change to ``syn/bfec.sdc`` for every unit, and it was not made. Equivalence and the reset check were not run on the drain, because ``make pnr-<module>`` stops at the failed slack check.
+``bfec_sc_win_drain`` misses hold at both corners on about 8,000 endpoints, by up to 53 ps, in the table's attempt from commit ``cf9b300``. Each is a path from an input port, which the constraints give a minimum delay of 20 ps, through a few gates into a row register whose clock arrives 140 ps (BC) or 218 ps (WC) after the ideal edge. Hold repair inserted 16,684 buffers at the clock tree stage and stopped at its buffer limit. The input budget assumes an ideal clock at the launching neighbour, while the router measures a propagated clock at the capturing register, so a block whose inputs feed registers almost directly misses hold by about its clock insertion delay. Equivalence and the reset check were not run on the drain, because ``make pnr-<module>`` stops at the failed slack check.
+
+Inside the window every drain input is launched by a block memory macro or a register on the same clock tree as the drain's rows. For the second attempt ``syn/bfec_sc_win_drain.sdc`` is therefore read after ``syn/bfec.sdc`` for the drain alone, by synthesis and layout. It gives every input a minimum delay of 120 ps, the smaller insertion delay of the first attempt less 20 ps for skew between branches. The units keep their constraints and port budgets. Synthesis does not time hold, so the drain netlist was kept and not synthesized again for this file.
 
 The two inner decoder sub-modules were proved equal to their RTL by the last step of ``make pnr-<module>``, ``bfec_ldpc_cnu`` in 24 s and ``bfec_ldpc_layer`` in 1 min 22 s. They were synthesized with 4,522 cells (652 flops) and 73,655 cells (10,944 flops), with 241 ps and 139 ps of slack by the estimate.
 
+Units not laid out whole
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+We do not lay out ``bfec_ldpc_dec`` (1,775,709 cells) or ``bfec_sc_window`` (2,190,336 cells and 224 macros) whole. ``bfec_handoff``, with 376,436 cells, took 29 minutes and 6.2 GB on 8 cores. At the same memory for each cell the inner decoder would need about 29 GB and the window more, against 24 GB on a machine that other members share, and at the same time for each cell the inner decoder alone would take over two hours. Of their parts, one check-node unit (``bfec_ldpc_cnu``) and one layer stage (``bfec_ldpc_layer``, ``LAYER=0``) of the inner decoder are laid out, at ``da9d0d1``, and of the window only the drain, whose second attempt is described above.
 
 Equivalence
 -----------
@@ -594,7 +622,7 @@ Equivalence
    * - Unit
      - Result
      - Wall time
-   * - ``bfec_regs``
+   * - ``bfec_regs`` (``202d781``)
      - equivalent
      - 8 s
    * - ``bfec_bch_dec``
@@ -603,14 +631,17 @@ Equivalence
    * - ``bfec_outer_dec``
      - equivalent
      - 1 min 13 s
-   * - ``bfec_rx_out``
+   * - ``bfec_rx_out`` (``202d781``)
      - equivalent
-     - 5 min 11 s
+     - 4 min
    * - ``bfec_tx``
      - equivalent (1,157 compare points)
      - 30 min 39 s, 4.7 GB
+   * - ``bfec_handoff`` (``202d781``)
+     - equivalent
+     - 4 min 52 s, 5.4 GB
 
-To show that the check can fail, one ``AND2`` in a copy of the routed ``bfec_regs`` netlist was turned into an ``OR2``, and the check reported the copy not equivalent (exit 1).
+The handoff was checked by ``make eq-bfec_handoff`` after its layout, and ``bfec_regs`` and ``bfec_rx_out`` by ``make pnr-<unit>``. The other rows describe ``cf9b300`` or earlier. To show that the check can fail, one ``AND2`` in a copy of the routed ``bfec_regs`` netlist was turned into an ``OR2``, and the check reported the copy not equivalent (exit 1).
 
 Gate-level simulation
 ---------------------
@@ -754,6 +785,8 @@ The run is four-state from unknown flops and RAM words, with the reset of 8 cycl
      - pass
      - 41 s, 2.3 GB
 
+The table describes the netlists of ``202d781``. On the netlists of ``325ef47``, which hold the lane-field fix below, the two cases that failed were run again after ``make synth``. ``make gls-unit-noise-free-bfec_sc_win_mem`` passed in 1 min 16 s and 2.5 GB, and ``make gls-unit-noise-free-bfec_sc_window`` (2,101,812 cells) in 1 min 59 s and 6.6 GB. In both, four frames came out in order and matched the model in all 4,002 checks, and the control outputs were known in all 3,017 cycles out of reset. Their lines were taken out of ``dv/known_failures.txt``.
+
 Unknown data from the block memory
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -777,15 +810,17 @@ Whole netlist
 
 That failure has the signature of the block-memory pessimism above. The rule now starts in four states from unknown flops and RAM words, checks the control outputs in every cycle with ``+known_check``, and passes the testbench's own DPI library, which it had left out since the top-level testbench moved its frame exchange into ``dv/tb/bfec_tb.c``.
 
-A third attempt ran on the linked netlist of ``202d781`` with the window top synthesized again from a copy of ``bfec_sc_window.sv`` in which the lane fields are zero while their strobes are low, joined with the unchanged window parts. It passed. Four frames came out in order and matched the model, with the RTL latency of 1,647 cycles, and the eight control outputs were known in all 3,017 cycles out of reset (``make gls-top-noise-free``, 5 min 55 s, 9.6 GB). The window top grew by 128 cells, and its synthesis estimate moved from 179 to 184 ps short of the clock on a path that does not pass through the change. Until that change is in the design, the linked netlist of the committed RTL carries the block-memory failure, as the window's own case above shows.
+A third attempt ran on the linked netlist of ``202d781`` with the window top synthesized again from a copy of ``bfec_sc_window.sv`` in which the lane fields are zero while their strobes are low, joined with the unchanged window parts. It passed. Four frames came out in order and matched the model, with the RTL latency of 1,647 cycles, and the eight control outputs were known in all 3,017 cycles out of reset (``make gls-top-noise-free``, 5 min 55 s, 9.6 GB). The window top grew by 128 cells, and its synthesis estimate moved from 179 to 184 ps short of the clock on a path that does not pass through the change. Until that change is in the design, the linked netlist of the committed RTL carries the block-memory failure, as the window's own case above shows. The change is in ``325ef47``. On its linked netlist (5,399,201 cells) ``make gls-top-noise-free`` passed as well: four frames in order and equal to the model, the latency of 1,647 cycles, and the eight control outputs known in all 3,017 cycles out of reset, in 3 min 55 s and 9.2 GiB (9,663,260 kB).
 
 Not run
 -------
 
-- Layout of ``bfec_handoff`` (336,069 cells) and ``bfec_framer`` (597,899 cells). Their pending changes had not been merged, and the machine's one large job at the time was the full synthesis. By ``bfec_tx`` (55 minutes, 5.4 GB for 314,489 cells) the handoff would take about an hour and the framer about two.
-- Layout of ``bfec_ldpc_dec`` and ``bfec_sc_window`` whole, which are 1.5 and 2.8 million cells.
-- Layout of ``bfec_ldpc_codeword`` (one codeword of six layer stages), and of the window parts other than the drain. The records, tracker, delta queues and commit stage miss the port budget alone on paths from input to output (see Sub-module tops), and the reduced sizes of the commit stage, queues and tracker (``NBANKS`` 8) were not laid out.
-- A second attempt at ``bfec_sc_win_drain`` (see Layout).
+- Layout of ``bfec_framer`` (584,264 cells). By the handoff's 29 minutes for 376,436 cells it needs about 45 minutes alone on the machine, and the machine's one large job was taken by the full syntheses, the handoff, the gate-level runs of the linked netlist and the two short layouts until too late to finish it by the end of the session.
+- Layout of ``bfec_ldpc_dec`` and ``bfec_sc_window`` whole (see Units not laid out whole), and of ``bfec_ldpc_codeword`` and the window parts other than the drain.
+- The second attempt at ``bfec_sc_win_drain``. Its constraints are in place (``syn/bfec_sc_win_drain.sdc``), but the layout takes about 37 minutes and did not fit before the end of the session.
+- ``bfec_tx`` again on the current design. Its layout describes ``cf9b300`` or earlier.
+- Layouts at ``325ef47``. The routed ``bfec_regs`` and ``bfec_handoff`` describe ``202d781``, and their RTL has changed since for the boundary registers.
 - Equivalence of any netlist of ``make synth`` before layout. The full design is not checked for equivalence as a whole.
-- The reset check on the routed netlists of ``bfec_outer_dec`` and ``bfec_rx_out``, which were not laid out again.
-- A passing gate-level run of the top-level noise-free case (see Gate-level simulation).
+- The reset check on the routed netlist of ``bfec_outer_dec``, which was not laid out again.
+- A timing of the linked design with its large nets buffered. The negative paths between units above are therefore judged by where they lose their time, not by a closed figure.
+- A gate-level run of any top-level case other than the noise-free one.
