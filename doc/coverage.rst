@@ -66,7 +66,7 @@ Variables of the make target: ``COV_UNITS`` (the benches, every unit bench and `
 Results
 -------
 
-The figures come from ``.ci/run coverage`` (``make coverage``) in a fresh clone of commit ``e4cef1c``, on the design as of that commit. Every case of the unit benches passed under Verilator, and every top-level case but two. ``circulant-burst`` is the known failure and fails as in the simulator (frame 6 flagged uncorrectable). ``x-start`` checks that the control outputs start unknown, which a two-state simulator cannot show, so it failed on its first check. It is left out of the coverage step since commit ``107e435`` (``COV_SKIP``), and the report was run again on the same data, to which ``x-start`` had added nothing. The make target then meets the target for every unit and for the total.
+The figures come from a whole ``.ci/run`` in a fresh clone of commit ``c15f690`` with an empty home folder, on the design as of that commit. Every case of the unit benches passed under Verilator, and every top-level case but the known failure ``circulant-burst``, which fails as in the simulator (frame 6 flagged uncorrectable) and writes no coverage file. ``x-start`` checks that the control outputs start unknown, which a two-state simulator cannot show, so it is left out of the coverage step (``COV_SKIP``) and runs only in the simulator's test step. The make target met the target for every unit and for the total.
 
 .. list-table::
    :header-rows: 1
@@ -104,24 +104,24 @@ The figures come from ``.ci/run coverage`` (``make coverage``) in a fresh clone 
      - 106 of 106 (100%)
      - met
    * - regs
-     - 174 of 174 (100%)
+     - 176 of 176 (100%)
      - 44 of 44 (100%)
      - met
    * - top (``bfec_top``)
      - 7 of 7 (100%)
-     - 2 of 2 (100%)
+     - none
      - met
    * - tx
      - 246 of 246 (100%)
      - 136 of 136 (100%)
      - met
    * - window
-     - 830 of 832 (99.8%)
-     - 274 of 277 (98.9%)
+     - 938 of 938 (100%)
+     - 291 of 291 (100%)
      - met
    * - whole RTL
-     - 2,807 of 2,809 (99.9%)
-     - 1,033 of 1,037 (99.6%)
+     - 2,917 of 2,917 (100%)
+     - 1,048 of 1,049 (99.9%)
      - met
 
 The points of ``bfec_top`` are the registers of its path resets. The figures are high because Verilator's points are coarse. A line reached with one value counts as covered whatever its other values, and continuous assignments carry no point.
@@ -152,6 +152,9 @@ The cover points of the test plan are the covergroups of the top-level testbench
    * - ``cg_apb``
      - 21 of 31
      - 10 crosses of write, access type and ``PSLVERR``: a read with an error of ``clr``, ``ro``, ``rw`` and ``w1c`` registers, a read of an unmapped address without an error, a write with an error of ``clr``, ``rw`` and ``w1c`` registers, a write of a ``ro`` register without an error, and a write of an unmapped address without an error. The register rules exclude all ten (an error only on an unmapped access or a write to a read-only register).
+   * - cover property of the window bench (``c_full_queue_in_flight``)
+     - 1 of 1
+     -
 
 The list of missed bins at the end of the cover-point section of ``summary.txt`` names each one.
 
@@ -167,7 +170,7 @@ Exclusions are kept in ``dv/coverage/exclusions.txt``. An entry names the files 
      - Points out
      - Reason
    * - every ``ifndef SYNTHESIS`` section of ``rtl/``
-     - 62 lines, 23 arms
+     - 64 lines, 23 arms
      - Assertion-only code. The checkers and their helper logic are not built for synthesis, and a failing assertion already fails its case.
    * - table builders of ``bfec_bch_pkg``, ``bfec_outer_pkg``, ``bfec_rx_out_pkg``, ``bfec_sc_win_pkg`` and ``check_mask`` of ``bfec_framer_slip``
      - 135 lines, 5 arms
@@ -187,13 +190,12 @@ Not covered
 
 - The ``g_flops`` branch of ``bfec_ram_sp``, which no memory of the design selects, so Verilator builds no code for it.
 - The ``else`` arm of ``if (width[0])`` in the adder tree of ``bfec_ldpc_cnu`` (line 119). We have not examined whether a width of the design reaches it.
-- Two lines and three arms of ``bfec_sc_win_commit``, the stale test of a queued mark against the feed (lines 260 to 262) and the saturated sides of the two count clamps (lines 125 and 169). We have not examined whether a case can reach them.
 - The missed cover bins listed under "Cover points".
 
 Run time
 --------
 
-The figures below come from ``.ci/run coverage`` in a fresh clone of commit ``e4cef1c`` with an empty home folder, on the eight-core machine of 24 GB while other work kept its load average between 25 and 50. The step chose 5 jobs from the free memory, and we held the cases to two at a time (``COV_RUN_JOBS=2``) because a large synthesis and layout ran beside it. Peak memory is that of the largest process of a build, and CPU time is user and system time summed over the build's processes.
+The figures below come from the whole ``.ci/run`` in a fresh clone of commit ``c15f690`` with an empty home folder, on the eight-core machine of 24 GB, while a layout with eight router threads ran beside it for most of the time. The step chose 5 jobs from the free memory. ``.ci/run`` starts the coverage step first and runs lint, elab, formal and mutants beside it, and the test suite after it. Peak memory is that of the largest process of a build, and CPU time is user and system time summed over the build's processes. The per-bench figures of the table below are those of the earlier run of ``.ci/run coverage`` alone at ``e4cef1c``, with two cases at a time.
 
 .. list-table::
    :header-rows: 1
@@ -254,9 +256,9 @@ The figures below come from ``.ci/run coverage`` in a fresh clone of commit ``e4
      - 41 s
      - 0.3 GB
 
-The step took 5,141 s (86 minutes) of wall time. The builds took 2,909 s of CPU time and the cases 6,161 s, of which the top-level cases 5,324 s. On a machine of its own we estimate, from these CPU times, about 22 minutes on eight cores: the top-level build (about 500 s of Verilator on one thread and 1,125 s of C++ over eight jobs), then its cases (5,324 s over eight), while the unit benches fit beside the top-level build. On two cores the CPU time alone gives about 76 minutes. Both are estimates, because the CPU times were measured on a loaded machine and the step was not run on two cores.
+In the whole run the coverage step took 2,063 s of wall time (34 minutes): 2,630 s of build wall time summed over the benches (the top level 824 s), 2,765 s of CPU time for the builds and 5,977 s for the cases. The whole ``.ci/run`` took 2,802 s (lint 162 s, elab 14 s, formal 338 s, mutants 81 s, coverage 2,063 s beside the first four, test 739 s), which is about 47 minutes against the half hour we aim at. The layout beside it took a share of the eight cores, so the figure on a machine of its own is lower, but it was not measured. On two cores the CPU time alone gives about 76 minutes for the coverage step, an estimate that was not run.
 
-The other steps of ``.ci/run`` took 923 s on eight cores in the last whole run, so CI with coverage is expected to take about 37 minutes there. To stay near half an hour, CI can run the coverage step as a job of its own beside the others (``.ci/run coverage`` and ``.ci/run lint elab formal mutants test``), and the longer of the two jobs then sets the time. Most of the coverage step goes to the top-level cases. The three throughput cases (``full-rate``, ``bp-full``, ``bp-937``) run 40 frames each and take 250 to 270 s of CPU time. A shorter coverage run of them (``TOP_LONG_FRAMES``) would save about ten minutes of CPU time, but we have not measured what it would cost in coverage, so the step runs them in full.
+Most of the coverage step goes to the top-level cases. The three throughput cases (``full-rate``, ``bp-full``, ``bp-937``) run 40 frames each and take 250 to 270 s of CPU time. A shorter coverage run of them (``TOP_LONG_FRAMES``) would save about ten minutes of CPU time, but we have not measured what it would cost in coverage, so the step runs them in full. A machine with little time can also run ``.ci/run coverage`` as a job of its own beside ``.ci/run lint elab formal mutants test``.
 
 Differences under Verilator
 ---------------------------
