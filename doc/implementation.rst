@@ -539,12 +539,25 @@ The flow settings are:
      - 39.2
      - 706.5
      - 11.3
+   * - ``bfec_framer``
+     - ``325ef47``
+     - 433.1 x 433.1
+     - 1,556,429
+     - 912,091
+     - 0
+     - 0
+     - -77.3
+     - 58.8
+     - 617.2
+     - 16.1
 
-Instances include tap, fill and decap cells and the buffers that repair adds. The total negative slack was 0 at both corners for every unit in the table. The layout itself, from floorplan to the corner report, took 1 min 28 s for ``bfec_regs`` at ``202d781`` with ``PNR_CORES=8``, 2 min 10 s for ``bfec_bch_dec``, 7 min 57 s for ``bfec_outer_dec`` and 18 min 11 s for ``bfec_rx_out`` at ``202d781`` with ``PNR_CORES=8``, where it peaked at 3.1 GB. Its routed netlist was proved equal to its RTL and passed the reset check in the same run of ``make pnr-bfec_rx_out`` (22 min 13 s in all). The fast-corner hold slack of ``bfec_rx_out`` (9.6 ps) is below the 10 ps margin that hold repair aims at but not negative, so the layout passes. ``make pnr`` (both small units with synthesis and equivalence) took 6 min 51 s at ``cf9b300``. The routed ``bfec_regs`` of ``202d781`` was proved equal to its RTL and passed the reset check with every output known, by ``make pnr-bfec_regs`` in 1 min 38 s. ``bfec_tx`` took 55 min 27 s with ``PNR_CORES=6`` on a machine at a load of 40 to 80, and peaked at 5.4 GB in detailed routing. Its global route first overflowed on 7,255 tracks and ended with 494 edges over their adjusted capacity, each with free tracks left, and detailed routing finished with no violation.
+Instances include tap, fill and decap cells and the buffers that repair adds. The total negative slack was 0 at both corners for every unit in the table except ``bfec_framer``, whose slow-corner setup misses (below). The layout itself, from floorplan to the corner report, took 1 min 28 s for ``bfec_regs`` at ``202d781`` with ``PNR_CORES=8``, 2 min 10 s for ``bfec_bch_dec``, 7 min 57 s for ``bfec_outer_dec`` and 18 min 11 s for ``bfec_rx_out`` at ``202d781`` with ``PNR_CORES=8``, where it peaked at 3.1 GB. Its routed netlist was proved equal to its RTL and passed the reset check in the same run of ``make pnr-bfec_rx_out`` (22 min 13 s in all). The fast-corner hold slack of ``bfec_rx_out`` (9.6 ps) is below the 10 ps margin that hold repair aims at but not negative, so the layout passes. ``make pnr`` (both small units with synthesis and equivalence) took 6 min 51 s at ``cf9b300``. The routed ``bfec_regs`` of ``202d781`` was proved equal to its RTL and passed the reset check with every output known, by ``make pnr-bfec_regs`` in 1 min 38 s. ``bfec_tx`` took 55 min 27 s with ``PNR_CORES=6`` on a machine at a load of 40 to 80, and peaked at 5.4 GB in detailed routing. Its global route first overflowed on 7,255 tracks and ended with 494 edges over their adjusted capacity, each with free tracks left, and detailed routing finished with no violation.
 
 ``bfec_handoff`` was laid out for the first time, from the netlist of ``202d781``, with ``PNR_CORES=8`` while the lock kept other layouts and syntheses off the machine. Its first attempt stopped at pin placement, because 24,404 pins do not fit the 14,052 positions that a core at 45% utilization has at every second track. ``syn/modules.mk`` therefore gives the handoff a core at 35% utilization and pins on every track. From floorplan to the corner report it took 29 min 19 s, and it peaked at 6.2 GB (6,246,468 kB) in detailed routing. Hold repair at the clock tree stage found 2,609 endpoints short and inserted 37,592 buffers. The global route first overflowed on 32,275 tracks and ended with one track over on one edge, and detailed routing finished with no violation. Its routed netlist (480,066 cells without tap and fill) left reset with every control output known in all 17 checks of ``make gls-reset-routed-bfec_handoff`` (7 s, 0.6 GB).
 
-``bfec_outer_dec``, ``bfec_rx_out``, ``bfec_tx`` and ``bfec_handoff`` are past 40,000 cells and were laid out whole from the same config and constraints, by ``make pnr-<unit>``. They are not part of ``make pnr``.
+``bfec_framer`` was laid out for the first time, from the netlist of ``325ef47``, by ``make pnr-bfec_framer PNR_CORES=8`` with the default settings (its 11,567 pins fit at every second track). It took 45 min 17 s and peaked at 9.9 GB (9,882,372 kB), while a whole CI run shared the machine. Detailed routing finished with no violation and no unrouted net, and hold is met at both corners, but the slow corner misses setup by 77.3 ps (total -1,971.7 ps), so the target stopped before the equivalence check and the reset check of the routed netlist. The worst paths run from ``i_valid`` to the enables of the input word register ``word_r``. The clock reaches those registers 443 ps after the ideal edge, while the input's minimum delay of 20 ps is taken from an ideal launching clock, so hold repair put about 450 ps of buffers on the input paths (57 hold buffers on the worst one), on top of the 833 ps input budget. This is the drain's hold problem again, seen from the setup side. Inside ``bfec_top`` the input comes from ``llr_valid_r`` on the same clock tree. This was one attempt, and a second (input delays that include the launching clock's latency, or fewer loads on the enable) has not been run.
+
+``bfec_outer_dec``, ``bfec_rx_out``, ``bfec_tx``, ``bfec_handoff`` and ``bfec_framer`` are past 40,000 cells and were laid out whole from the same config and constraints, by ``make pnr-<unit>``. They are not part of ``make pnr``.
 
 Sub-modules are laid out by ``make pnr-<module>`` with the same config and constraints. The window parts and the inner decoder's sub-modules place their pins on every routing track (``PLACE_PINS_ARGS`` in ``syn/modules.mk``), because the first attempt at ``bfec_sc_win_drain`` stopped at pin placement with 9,389 pins for 6,036 positions.
 
@@ -609,7 +622,7 @@ The two inner decoder sub-modules were proved equal to their RTL by the last ste
 Units not laid out whole
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-We do not lay out ``bfec_ldpc_dec`` (1,775,709 cells) or ``bfec_sc_window`` (2,190,336 cells and 224 macros) whole. ``bfec_handoff``, with 376,436 cells, took 29 minutes and 6.2 GB on 8 cores. At the same memory for each cell the inner decoder would need about 29 GB and the window more, against 24 GB on a machine that other members share, and at the same time for each cell the inner decoder alone would take over two hours. Of their parts, one check-node unit (``bfec_ldpc_cnu``) and one layer stage (``bfec_ldpc_layer``, ``LAYER=0``) of the inner decoder are laid out, at ``da9d0d1``, and of the window only the drain, whose second attempt is described above.
+We do not lay out ``bfec_ldpc_dec`` (1,775,709 cells) or ``bfec_sc_window`` (2,190,336 cells and 224 macros) whole. ``bfec_handoff``, with 376,436 cells, took 29 minutes and 6.2 GB on 8 cores. At the same memory for each cell the inner decoder would need about 29 GB and the window more, against 24 GB on a machine that other members share, and at the same time for each cell the inner decoder alone would take over two hours. Of their parts, one check-node unit (``bfec_ldpc_cnu``) and one layer stage (``bfec_ldpc_layer``, ``LAYER=0``) of the inner decoder are laid out, at ``da9d0d1``, and of the window only the drain, in one attempt that missed hold (the constraints of a second are described above, and it was not run).
 
 Equivalence
 -----------
@@ -815,7 +828,7 @@ A third attempt ran on the linked netlist of ``202d781`` with the window top syn
 Not run
 -------
 
-- Layout of ``bfec_framer`` (584,264 cells). By the handoff's 29 minutes for 376,436 cells it needs about 45 minutes alone on the machine, and the machine's one large job was taken by the full syntheses, the handoff, the gate-level runs of the linked netlist and the two short layouts until too late to finish it by the end of the session.
+- A second layout of ``bfec_framer``, and the equivalence and reset checks of its routed netlist, which ``make pnr-bfec_framer`` runs only after the slack check passes.
 - Layout of ``bfec_ldpc_dec`` and ``bfec_sc_window`` whole (see Units not laid out whole), and of ``bfec_ldpc_codeword`` and the window parts other than the drain.
 - The second attempt at ``bfec_sc_win_drain``. Its constraints are in place (``syn/bfec_sc_win_drain.sdc``), but the layout takes about 37 minutes and did not fit before the end of the session.
 - ``bfec_tx`` again on the current design. Its layout describes ``cf9b300`` or earlier.

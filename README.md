@@ -61,7 +61,7 @@ Each figure names the make target that measured it. The accuracy figures come fr
 
 The default suite runs these top-level cases over 40 frames.
 
-Synthesis, layout and equivalence results are in `doc/implementation.rst`, each with the commit it describes. `bfec_regs`, `bfec_bch_dec`, `bfec_outer_dec`, `bfec_rx_out` and `bfec_tx` were routed whole at both corners with no negative setup or hold slack, no unrouted net and no router DRC violation, and each routed netlist was proved equal to its RTL (`make pnr-<unit>`, `make eq-<unit>`). Sub-modules of the window and the inner decoder are synthesized and laid out as tops with parameters from `syn/modules.mk` (`make pnr-<module>`), and one check-node unit and one layer stage of the inner decoder are routed clean and proved equal. The synthesized netlist of every unit, and the routed ones of `bfec_regs`, `bfec_bch_dec` and `bfec_tx`, leave reset with every control output known when started from unknown state (`make gls-reset-<unit>`). `make synth` synthesizes every unit alone and times `bfec_top` linked over their netlists. The framer's lock hysteresis and the delta queues' freedom from lost updates are proved without a depth bound by `make formal`, and the commit stages with the queues to a depth of 8 cycles. `make mutants` applies 30 one-line RTL faults to copies of the design, each against its own test.
+Synthesis, layout and equivalence results are in `doc/implementation.rst`, each with the commit it describes. `bfec_regs`, `bfec_bch_dec`, `bfec_outer_dec`, `bfec_rx_out`, `bfec_tx` and `bfec_handoff` were routed whole at both corners with no negative setup or hold slack, no unrouted net and no router DRC violation, and each routed netlist was proved equal to its RTL (`make pnr-<unit>`, `make eq-<unit>`). Sub-modules of the window and the inner decoder are synthesized and laid out as tops with parameters from `syn/modules.mk` (`make pnr-<module>`), and one check-node unit and one layer stage of the inner decoder are routed clean and proved equal. The synthesized netlist of every unit, the routed ones of `bfec_regs`, `bfec_bch_dec`, `bfec_rx_out`, `bfec_tx` and `bfec_handoff`, and the linked netlist of the whole design leave reset with every control output known when started from unknown state (`make gls-reset-<unit>`, `make gls-reset-bfec_top`). `make synth` synthesizes every unit alone and times `bfec_top` linked over their netlists, and the linked netlist runs the top-level noise-free case from unknown state (`make gls-top-noise-free`). The framer's lock hysteresis and the delta queues' freedom from lost updates are proved without a depth bound by `make formal`, and the commit stages with the queues to a depth of 8 cycles. `make mutants` applies 30 one-line RTL faults to copies of the design, each against its own test.
 
 ## Known issues
 
@@ -71,10 +71,10 @@ Synthesis, layout and equivalence results are in `doc/implementation.rst`, each 
 - The framer's slip test reads the parity of three codewords. At pre-FEC BER 5e-2 a burst over the alignment word is taken for a slip about 4% of the time, by estimate, and about 6% of real slips are missed at the first word.
 - A wrong-sign burst over all of codeword 0 of the first frame that the framer's hunt meets also inverts the zero bits of the header, so the hunt takes an inverted candidate and the lock comes three frames after the burst (`make test-framer-burst`).
 - The pre-FEC BER window is counted in frames at the handoff, so its inner corrections are exactly those of its frames, but staircase flips and outer corrections are added when they happen, up to about six frames later.
-- A decode of the oldest set that the window refuses for lack of queue room is never decoded again, because that pass is the last one that holds the set. Refusals are counted (`CNT_REFUSED`) and need four entries in one bank's queue.
-- The commit-stage proof is bounded at 8 cycles (`make formal-window`). A code read while its delta waits in the queue's input stage needs 10 cycles, so that case rests on `test-window-staged` and the bound assertions that every window case runs. The queue input stage came after the review of the window's plan and was not reviewed again. No bench case resets the window for one cycle in mid-pass.
-- The one full run of `make synth` describes commit `cf9b300`, before the receive reset was registered and before the changes to the window, inner decoder, handoff and framer: 5.2 million cells, 624,044 flops, and a setup miss of 2.18 ns with an ideal clock on the then combinational receive reset, which is now registered. Its link step needed 22.8 GB of the machine's 24 GB, so the full run does not fit with headroom, and it reported the paths between the framer and the inner decoder only. It has not been repeated on the current design.
-- `bfec_handoff`, `bfec_framer`, `bfec_ldpc_dec` and `bfec_sc_window` have not been laid out whole. Every layout and equivalence result describes commit `cf9b300` or an earlier one, and the RTL of `bfec_regs`, `bfec_tx` and `bfec_rx_out` has changed since (counters, registered resets), so those layouts must be repeated. Of the sub-modules, the window's drain misses hold by 53 ps on inputs that feed registers almost directly, because the port minimum delay of 20 ps does not include the launching clock's latency, and the other window parts have not been laid out. The whole inner decoder and the whole window have not been synthesized since their timing changes.
-- Timed as parts alone by the synthesis estimate, the framer's two aligner selects keep 41 and 46 ps, and the window's commit decision, grouping stage and queue merge 65, 45 and 36 ps (-137, -167 and -76 ps with an ideal clock), below the 100 ps that a unit should keep.
-- The top-level noise-free case has not passed on the linked netlist of `cf9b300` after two attempts (`make gls-top-noise-free`). From a random start state the simulator reached 22.9 GB while compiling and was stopped. From unknown state in four states it ran four frames in order, but every output beat carried unknown data bits and one `tlast` beat an unknown `tuser`, which is not yet traced.
-- `make coverage` took 86 minutes in CI on 8 cores of a loaded machine (5 jobs, two cases at a time), and we estimate about 22 minutes on 8 cores of a machine of its own, which with the other steps makes CI about 37 minutes. CI can run `.ci/run coverage` as a job of its own beside the other steps. Every unit, `bfec_top` and the whole RTL met 90% of lines and branches (2,807 of 2,809 lines and 1,033 of 1,037 branches), and 77 of 104 cover bins were hit, the missed ones being crosses of APB access and error, crosses of impairment kind and placement, and the kind used only by `circulant-burst`. `x-start` is left out of coverage because it needs a four-state start. Details in `doc/coverage.rst`.
+- A decode of the oldest set that the window refuses for lack of queue room is never decoded again, because that pass is the last one that holds the set. Refusals are counted (`CNT_REFUSED`). A refusal comes either from inputs already queued or in flight that leave a bank too little room, or from one decision that brings a bank more inputs than that room, even with every queue empty (`make test-window-refuse-empty`, `make test-window-refuse-five`). The refusal rate at pre-FEC BER 1e-2 has not been measured.
+- The commit-stage proof is bounded at 8 cycles (`make formal-window`). A code read while its delta waits in the queue's input stage needs 10 cycles, so that case rests on `test-window-staged`, `test-window-stale-edges` and the bound assertions that every window case runs. A run of the same proof to 11 cycles, which reaches a code issued again two cycles after its decision, passed outside CI. The queue input stage was reviewed only after its RTL had been written (`doc/design_review.rst`). That no queue ever needs more than its four entries is checked by a bench assertion in every window case, not proved.
+- The full run of `make synth` describes commit `325ef47`: 5.40 million cells, 740,481 flops, and a link that peaks at 6.3 GiB. With an ideal clock, unbuffered nets and wires estimated from the area of the whole design, its worst paths lie inside the window, from the records part to the block memory (-1,315 ps), and two top-port paths miss, `i_rx_tready` into the output stage by 83 ps and `i_rst_n` into the register file by 16 ps. Every path between two units keeps positive slack since the receive reset and the handoff's block strobes got one register copy for each load group. No layout of the top or of the window has been run to show that the remaining paths close.
+- `bfec_ldpc_dec` (1.8 million cells) and `bfec_sc_window` (2.1 million) have not been laid out whole: scaled from the handoff, the inner decoder alone would need about 29 GB and over two hours, on a machine of 24 GB. `bfec_framer` was routed once at `325ef47` with no DRC violation and hold met at both corners, but misses setup at the slow corner by 77.3 ps on the paths from `i_valid` to its input word register, which hold repair lengthened by about 450 ps of buffers: the inputs' 20 ps minimum delay is taken from an ideal launching clock while the clock reaches these registers 443 ps late. Its routed netlist was not checked for equivalence. The layouts of `bfec_outer_dec` and `bfec_tx` describe `cf9b300` or earlier. `bfec_handoff`, `bfec_regs` and `bfec_rx_out` were routed at `202d781` with no negative slack and proved equal to their RTL, and the RTL of the register file and the handoff has changed since for the boundary registers. Of the sub-modules, the window's drain misses hold by 53 ps in its one layout, and its second attempt, with an input minimum delay behind the window's clock tree (`syn/bfec_sc_win_drain.sdc`), has not been run. The other window parts have not been laid out.
+- Timed as parts alone by the synthesis estimate, the framer's two aligner selects keep 41 and 46 ps, and the window's commit decision, grouping stage and queue merge 43, 44 and 71 ps after their second restructure (`make synth-bfec_sc_win_commit`, `make synth-bfec_sc_win_dq`, with the part port budgets of `syn/bfec_sc_win_commit.sdc` and `syn/bfec_sc_win_dq.sdc`), below the 100 ps that a unit should keep. Synthesis spends spare time on area, and with 100 ps more setup uncertainty both window parts still meet the clock, so these figures do not show logic that is too deep. The window top, built with its parts as black boxes, misses by 188 ps between the records part and the block memory. No margin for synthesis has been added to the common constraints.
+- The gate-level cases describe the netlists of `325ef47`. `make gls-top-noise-free` passes on the whole linked netlist from unknown state, and `make gls-unit-noise-free-<unit>` on every unit and every window part except the commit stage and the delta queues, whose registers the window's assertions read by name, so those two parts have no netlist case of their own. Two earlier attempts on `cf9b300` failed, the first for memory and the second on unknown output data, traced to the block memory's lane fields and fixed in the RTL.
+- CI takes longer than the half hour we aim at. The whole `.ci/run` took 2,802 s (about 47 minutes) on 8 cores, with a layout of eight router threads beside it: coverage 2,063 s, run beside lint, elab, formal and mutants, then the test suite 739 s. Its time was not measured on a machine of its own, nor on two cores, where the CPU time of the coverage step alone gives about 76 minutes. Coverage met 90% in every unit, in `bfec_top` and in the whole RTL (2,917 of 2,917 lines and 1,048 of 1,049 branches after the exclusions of `dv/coverage/exclusions.txt`), and 78 of 105 cover bins were hit. The missed bins are crosses of APB access and error, crosses of impairment kind and placement, and the kind used only by `circulant-burst`. `x-start` runs only in the simulator, because it needs a four-state start. Details in `doc/coverage.rst`.
