@@ -588,6 +588,18 @@ Sub-modules are laid out by ``make pnr-<module>`` with the same config and const
      - 895.1
      - -53.1
      - 36 min 42 s
+   * - ``bfec_sc_win_drain``, second attempt
+     - full, ``syn/bfec_sc_win_drain.sdc``
+     - 146.4 x 146.4
+     - 174,414
+     - 90,689
+     - 0
+     - 0
+     - 662.7
+     - 44.5
+     - 897.0
+     - 18.5
+     - 3 min 51 s with equivalence
    * - ``bfec_ldpc_cnu``
      - one check-node unit
      - 39.7 x 39.7
@@ -615,14 +627,14 @@ Sub-modules are laid out by ``make pnr-<module>`` with the same config and const
 
 ``bfec_sc_win_drain`` misses hold at both corners on about 8,000 endpoints, by up to 53 ps, in the table's attempt from commit ``cf9b300``. Each is a path from an input port, which the constraints give a minimum delay of 20 ps, through a few gates into a row register whose clock arrives 140 ps (BC) or 218 ps (WC) after the ideal edge. Hold repair inserted 16,684 buffers at the clock tree stage and stopped at its buffer limit. The input budget assumes an ideal clock at the launching neighbour, while the router measures a propagated clock at the capturing register, so a block whose inputs feed registers almost directly misses hold by about its clock insertion delay. Equivalence and the reset check were not run on the drain, because ``make pnr-<module>`` stops at the failed slack check.
 
-Inside the window every drain input is launched by a block memory macro or a register on the same clock tree as the drain's rows. For the second attempt ``syn/bfec_sc_win_drain.sdc`` is therefore read after ``syn/bfec.sdc`` for the drain alone, by synthesis and layout. It gives every input a minimum delay of 120 ps, the smaller insertion delay of the first attempt less 20 ps for skew between branches. The units keep their constraints and port budgets. Synthesis does not time hold, so the drain netlist was kept and not synthesized again for this file.
+Inside the window every drain input is launched by a block memory macro or a register on the same clock tree as the drain's rows. For the second attempt ``syn/bfec_sc_win_drain.sdc`` is therefore read after ``syn/bfec.sdc`` for the drain alone, by synthesis and layout. It gives every input a minimum delay of 120 ps, the smaller insertion delay of the first attempt less 20 ps for skew between branches. The units keep their constraints and port budgets. Synthesis does not time hold, so the drain netlist was kept and not synthesized again for this file. The second attempt was laid out from commit ``a83832a`` (the drain's RTL is that of ``325ef47``) by ``make pnr-bfec_sc_win_drain PNR_CORES=8`` with the machine to itself. It met setup and hold at both corners with no unrouted net and no router DRC violation, and its routed netlist was proved equal to its RTL. It took 3 min 51 s from synthesis to the equivalence verdict and peaked at 2.0 GB, against 36 min 42 s for the first attempt, whose hold repair had inserted 16,684 buffers. The reset check is run by ``make pnr-<unit>`` for units only, so it was not run on the drain.
 
 The two inner decoder sub-modules were proved equal to their RTL by the last step of ``make pnr-<module>``, ``bfec_ldpc_cnu`` in 24 s and ``bfec_ldpc_layer`` in 1 min 22 s. They were synthesized with 4,522 cells (652 flops) and 73,655 cells (10,944 flops), with 241 ps and 139 ps of slack by the estimate.
 
 Units not laid out whole
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-We do not lay out ``bfec_ldpc_dec`` (1,775,709 cells) or ``bfec_sc_window`` (2,190,336 cells and 224 macros) whole. ``bfec_handoff``, with 376,436 cells, took 29 minutes and 6.2 GB on 8 cores. At the same memory for each cell the inner decoder would need about 29 GB and the window more, against 24 GB on a machine that other members share, and at the same time for each cell the inner decoder alone would take over two hours. Of their parts, one check-node unit (``bfec_ldpc_cnu``) and one layer stage (``bfec_ldpc_layer``, ``LAYER=0``) of the inner decoder are laid out, at ``da9d0d1``, and of the window only the drain, in one attempt that missed hold (the constraints of a second are described above, and it was not run).
+We do not lay out ``bfec_ldpc_dec`` (1,775,709 cells) or ``bfec_sc_window`` (2,190,336 cells and 224 macros) whole. ``bfec_handoff``, with 376,436 cells, took 29 minutes and 6.2 GB on 8 cores. At the same memory for each cell the inner decoder would need about 29 GB and the window more, against 24 GB on a machine that other members share, and at the same time for each cell the inner decoder alone would take over two hours. Of their parts, one check-node unit (``bfec_ldpc_cnu``) and one layer stage (``bfec_ldpc_layer``, ``LAYER=0``) of the inner decoder are laid out, at ``da9d0d1``, and of the window only the drain, which met both corners in its second attempt (above).
 
 Equivalence
 -----------
@@ -830,7 +842,6 @@ Not run
 
 - A second layout of ``bfec_framer``, and the equivalence and reset checks of its routed netlist, which ``make pnr-bfec_framer`` runs only after the slack check passes.
 - Layout of ``bfec_ldpc_dec`` and ``bfec_sc_window`` whole (see Units not laid out whole), and of ``bfec_ldpc_codeword`` and the window parts other than the drain.
-- The second attempt at ``bfec_sc_win_drain``. Its constraints are in place (``syn/bfec_sc_win_drain.sdc``), but the layout takes about 37 minutes and did not fit before the end of the session.
 - ``bfec_tx`` again on the current design. Its layout describes ``cf9b300`` or earlier.
 - Layouts at ``325ef47``. The routed ``bfec_regs`` and ``bfec_handoff`` describe ``202d781``, and their RTL has changed since for the boundary registers.
 - Equivalence of any netlist of ``make synth`` before layout. The full design is not checked for equivalence as a whole.
