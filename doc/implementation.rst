@@ -40,7 +40,7 @@ Two slacks are given for each unit:
 
 On the units that were routed (see Layout), the routed slack at the slow corner was better than the estimate. The ideal-clock slack was pessimistic for ``bfec_regs``, ``bfec_bch_dec`` and ``bfec_outer_dec`` but optimistic for ``bfec_rx_out`` at ``cf9b300`` (125 ps before layout, 67 ps after), so it bounds nothing either way. It still ranks the paths that need attention.
 
-The table describes the RTL of commit ``325ef47`` and was built by ``make synth``, which runs ``make synth-<unit>`` for every unit (see Full design for which netlists each run rebuilt). The five largest units ran one after another with ``SYN_THREADS=8``, and the smaller ones beside them with 2 threads, while other members' simulations kept the machine at a load of 13 to 51. ``bfec_regs`` and ``bfec_handoff`` changed after ``202d781`` and were synthesized again, the handoff with 8 threads. The netlists of ``bfec_bch_dec`` and ``bfec_outer_dec`` were kept from the build of ``cf9b300``, because none of their sources has changed since then except a comment in ``syn/bfec.sdc`` and constants of ``bfec_pkg`` that they do not read. Their times are those of that build.
+The table describes the RTL of commit ``325ef47`` and was built by ``make synth``, which runs ``make synth-<unit>`` for every unit (see Full design for which netlists each run rebuilt). The five largest units ran one after another with ``SYN_THREADS=8``, and the smaller ones beside them with 2 threads, while other simulations kept the machine at a load of 13 to 51. ``bfec_regs`` and ``bfec_handoff`` changed after ``202d781`` and were synthesized again, the handoff with 8 threads. The netlists of ``bfec_bch_dec`` and ``bfec_outer_dec`` were kept from the build of ``cf9b300``, because none of their sources has changed since then except a comment in ``syn/bfec.sdc`` and constants of ``bfec_pkg`` that they do not read. Their times are those of that build.
 
 .. list-table:: Synthesis at the slow corner (``make synth-<unit>``, commit ``325ef47``)
    :header-rows: 1
@@ -634,7 +634,7 @@ The two inner decoder sub-modules were proved equal to their RTL by the last ste
 Units not laid out whole
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-We do not lay out ``bfec_ldpc_dec`` (1,775,709 cells) or ``bfec_sc_window`` (2,190,336 cells and 224 macros) whole. ``bfec_handoff``, with 376,436 cells, took 29 minutes and 6.2 GB on 8 cores. At the same memory for each cell the inner decoder would need about 29 GB and the window more, against 24 GB on a machine that other members share, and at the same time for each cell the inner decoder alone would take over two hours. Of their parts, one check-node unit (``bfec_ldpc_cnu``) and one layer stage (``bfec_ldpc_layer``, ``LAYER=0``) of the inner decoder are laid out, at ``da9d0d1``, and of the window only the drain, which met both corners in its second attempt (above).
+We do not lay out ``bfec_ldpc_dec`` (1,775,709 cells) or ``bfec_sc_window`` (2,190,336 cells and 224 macros) whole. ``bfec_handoff``, with 376,436 cells, took 29 minutes and 6.2 GB on 8 cores. At the same memory for each cell the inner decoder would need about 29 GB and the window more, against 24 GB on a shared machine, and at the same time for each cell the inner decoder alone would take over two hours. Of their parts, one check-node unit (``bfec_ldpc_cnu``) and one layer stage (``bfec_ldpc_layer``, ``LAYER=0``) of the inner decoder are laid out, at ``da9d0d1``, and of the window only the drain, which met both corners in its second attempt (above).
 
 Equivalence
 -----------

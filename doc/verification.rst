@@ -261,7 +261,7 @@ The design-review findings are covered as follows: 1 by ``full-rate``, ``bp-full
 Window cases
 ------------
 
-The window bench (``dv/units/window``, described in the staircase window note) also runs the cases below, which reset the window alone and cover the review of its queue input stage. Their expected drains and event counts come from the model's window (``bfec_window_push`` with the exact pass schedule), reached over DPI through ``dv/units/window/tb_window.c``. Every drained block is compared with the model's bit for bit, with its row-code syndromes and ``chk_skip``, and the event totals are compared at the end. Where a case also names outcomes per decode, those were worked by hand from the rules of the window note and are checked against the design through the commit stage's candidate bits.
+The window bench (``dv/units/window``, described in the staircase window note) also runs the cases below, which reset the window alone and cover the review of its queue input stage. Their expected drains and event counts come from the model's window (``bfec_window_push`` with the exact pass schedule), reached over DPI through ``dv/units/window/tb_window.c``. Every drained block is compared with the model's bit for bit, with its row-code syndromes and ``chk_skip``, and the event totals are compared at the end. Where a case also names outcomes per decode, those follow from the rules of the window note and are checked against the design through the commit stage's candidate bits.
 
 A reset case cuts the stream with ``i_rst_n`` low for exactly one cycle, in place of a row pair of the block that is arriving. In that cycle every input port carries a transfer (a block start, a done, an end of stream, two row syndromes, a tile row and a column group, all with random contents), and none of them may be taken. The cycle after it must show ``o_drain_valid`` low and every event port at zero. The blocks that left the window before the reset, and the rows of a block cut in mid-drain, are compared with a model run over the blocks before the cut. The event totals up to the start of the pass that the reset cuts are compared with the same run. Everything after the reset is compared with a second model run started fresh on the new stream. A case fails when the reset cycle does not hold the state it is meant to hit, which the bench reads from the assertion module bound into the window. These cases start from a random state of every flop of the window.
 
