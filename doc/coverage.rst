@@ -256,7 +256,7 @@ The figures below come from the whole ``.ci/run`` in a fresh clone of commit ``c
      - 41 s
      - 0.3 GB
 
-In the whole run the coverage step took 2,063 s of wall time (34 minutes): 2,630 s of build wall time summed over the benches (the top level 824 s), 2,765 s of CPU time for the builds and 5,977 s for the cases. The whole ``.ci/run`` took 2,802 s (lint 162 s, elab 14 s, formal 338 s, mutants 81 s, coverage 2,063 s beside the first four, test 739 s), which is about 47 minutes against the half hour we aim at. The layout beside it took a share of the eight cores, so the figure on a machine of its own is lower, but it was not measured. On two cores the CPU time alone gives about 76 minutes for the coverage step, an estimate that was not run.
+In the whole run the coverage step took 2,063 s of wall time (34 minutes): 2,630 s of build wall time summed over the benches (the top level 824 s), 2,765 s of CPU time for the builds and 5,977 s for the cases. The whole ``.ci/run`` took 2,802 s (lint 162 s, elab 14 s, formal 338 s, mutants 81 s, coverage 2,063 s beside the first four, test 739 s), which is about 47 minutes against the half hour we aim at. A second whole run at ``4fe09ee``, whose RTL and tests are those of ``c15f690``, had the machine to itself and took 2,317 s, about 39 minutes (lint 127 s, elab 9 s, formal 244 s, mutants 76 s, coverage 1,723 s beside them, test 594 s). On two cores the CPU time alone gives about 76 minutes for the coverage step, an estimate that was not run.
 
 Most of the coverage step goes to the top-level cases. The three throughput cases (``full-rate``, ``bp-full``, ``bp-937``) run 40 frames each and take 250 to 270 s of CPU time. A shorter coverage run of them (``TOP_LONG_FRAMES``) would save about ten minutes of CPU time, but we have not measured what it would cost in coverage, so the step runs them in full. A machine with little time can also run ``.ci/run coverage`` as a job of its own beside ``.ci/run lint elab formal mutants test``.
 
