@@ -3,6 +3,7 @@ module bfec_gls_reset_check #(
     parameter int unsigned WIDTH = 1,
     parameter string NAMES = "",  // control outputs, most significant first
     parameter int unsigned RESET_CYCLES = 4,
+    parameter int unsigned IDLE_IN_RESET = 0,  // last reset cycles with the inputs idle
     parameter int unsigned IDLE_CYCLES = 16
 ) (
     output logic             o_clk,
@@ -35,11 +36,16 @@ module bfec_gls_reset_check #(
 
   // Reset is held with every input unknown and released with the control inputs idle,
   // while data inputs stay unknown. Outputs are sampled a quarter period after each edge.
+  // An output that follows an input in the same cycle is known in reset only once that
+  // input is, so such a bench takes idle inputs in the last IDLE_IN_RESET cycles of reset.
   initial begin
     o_rst_n = 1'b0;
     o_idle  = 1'b0;
-    repeat (RESET_CYCLES) @(posedge o_clk);
-    #(CLOCK_PERIOD / 4);
+    for (int unsigned cycle = 1; cycle <= RESET_CYCLES; cycle++) begin
+      @(posedge o_clk);
+      #(CLOCK_PERIOD / 4);
+      if (IDLE_IN_RESET != 0 && cycle + IDLE_IN_RESET == RESET_CYCLES) o_idle = 1'b1;
+    end
     check_control("in reset");
 
     o_idle  = 1'b1;
