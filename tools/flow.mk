@@ -184,43 +184,58 @@ endef
 .PHONY: pnr $(addprefix pnr-,$(SYN_BLOCKS)) $(addprefix eq-,$(SYN_BLOCKS))
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 
-# A unit laid out whole also leaves reset known on its routed netlist.
+# A block with a reset bench also leaves reset known on its routed netlist.
 $(addprefix pnr-,$(SYN_BLOCKS)): pnr-%: synth-%
 	$(call pnr_run,$*)
 	$(call eq_run,$*)
-	$(if $(filter $*,$(SYN_UNITS)),$(call gls_reset_run,$*,$(call pnr_results,$*)/6_final.v,$(PNR_BUILD)/$*/gls))
+	$(if $(filter $*,$(GLS_RESET_BLOCKS)),$(call gls_reset_run,$*,$(call pnr_results,$*)/6_final.v,$(PNR_BUILD)/$*/gls))
 
 $(addprefix eq-,$(SYN_BLOCKS)): eq-%:
 	$(call eq_run,$*)
 
 # GATE-LEVEL SIMULATION
 # The netlist runs without timing on the platform's cell models, from unknown flops.
-# GLS_NETLIST_DIR and GLS_TOP_NETLISTS may name the netlists of another build, read in place.
+# GLS_NETLIST_DIR and GLS_TOP_NETLISTS may name the netlists of another build, read in place,
+# and GLS_PNR_BUILD the layout folder of another build.
 GLS_CELL_MODELS := $(addprefix -v ,$(ASAP7_CELL_MODELS))
 GLS_PACKAGES := rtl/common/bfec_pkg.sv rtl/common/bfec_gf_pkg.sv rtl/common/bfec_ldpc_pkg.sv
 GLS_NETLIST_DIR ?= $(SYN_BUILD)
 GLS_TOP_NETLISTS ?= $(TOP_NETLISTS)
+GLS_PNR_BUILD ?= $(PNR_BUILD)
 gls_unit_netlist = $(GLS_NETLIST_DIR)/$(1)/$(1).v
+gls_routed_netlist = $(GLS_PNR_BUILD)/$(1)/results/asap7/$(1)/base/6_final.v
+
+# Sub-modules with a reset bench. The block memory has no control output, and the check-node
+# unit and layer stage of the inner decoder have no reset.
+GLS_RESET_MODULES := bfec_sc_win_sched bfec_sc_win_syn bfec_sc_win_rec bfec_sc_win_commit \
+  bfec_sc_win_track bfec_sc_win_dq bfec_sc_win_drain
+GLS_RESET_BLOCKS := $(SYN_UNITS) $(GLS_RESET_MODULES)
+
 gls_reset_sources_bfec_regs := rtl/regs/bfec_regs_map_pkg.sv dv/gls/bfec_regs_reset_tb.sv
+$(foreach module,$(GLS_RESET_MODULES),$(eval \
+  gls_reset_sources_$(module) := rtl/window/bfec_sc_win_pkg.sv dv/gls/bfec_gls_reset_check.sv \
+  dv/gls/$(module)_reset_tb.sv))
 gls_reset_sources = $(or $(gls_reset_sources_$(1)),dv/gls/bfec_gls_reset_check.sv dv/gls/$(1)_reset_tb.sv)
 
 # $(call gls_reset_run,TOP,NETLISTS,OUT): pass only on exit 0 and the line TEST PASSED.
 define gls_reset_run
 mkdir -p $(3)
-$(call sim_run,$(1)_reset_tb,1,-nospecify -f $(MACRO_F) $(GLS_PACKAGES) $(2) \
+/usr/bin/time -v $(call sim_run,$(1)_reset_tb,1,-nospecify -f $(MACRO_F) $(GLS_PACKAGES) $(2) \
   $(call gls_reset_sources,$(1)) $(GLS_CELL_MODELS)) > $(3)/reset.log 2>&1; \
-  rc=$$?; tail -n 3 $(3)/reset.log; [ $$rc -eq 0 ] && grep -q '^TEST PASSED' $(3)/reset.log
+  rc=$$?; grep -E '^(ERROR|FATAL)' $(3)/reset.log | head -n 3 | cut -c 1-240; \
+  grep -E '^TEST PASSED|Maximum resident|Elapsed' $(3)/reset.log; \
+  [ $$rc -eq 0 ] && grep -q '^TEST PASSED' $(3)/reset.log
 endef
 
 define gls_reset_rule
 gls-reset-$(1): $(call gls_unit_netlist,$(1))
 	$$(call gls_reset_run,$(1),$(call gls_unit_netlist,$(1)),$(SYN_BUILD)/$(1)/gls)
 endef
-$(foreach unit,$(SYN_UNITS),$(eval $(call gls_reset_rule,$(unit))))
+$(foreach block,$(GLS_RESET_BLOCKS),$(eval $(call gls_reset_rule,$(block))))
 
-.PHONY: $(addprefix gls-reset-,$(SYN_UNITS) bfec_top) $(addprefix gls-reset-routed-,$(SYN_UNITS))
-$(addprefix gls-reset-routed-,$(SYN_UNITS)): gls-reset-routed-%:
-	$(call gls_reset_run,$*,$(call pnr_results,$*)/6_final.v,$(PNR_BUILD)/$*/gls)
+.PHONY: $(addprefix gls-reset-,$(GLS_RESET_BLOCKS) bfec_top) $(addprefix gls-reset-routed-,$(GLS_RESET_BLOCKS))
+$(addprefix gls-reset-routed-,$(GLS_RESET_BLOCKS)): gls-reset-routed-%:
+	$(call gls_reset_run,$*,$(call gls_routed_netlist,$*),$(PNR_BUILD)/$*/gls)
 
 gls-reset-bfec_top: $(GLS_TOP_NETLISTS)
 	$(call gls_reset_run,bfec_top,$(GLS_TOP_NETLISTS),$(SYN_TOP_BUILD)/gls)
