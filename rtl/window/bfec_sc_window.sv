@@ -492,8 +492,16 @@ module bfec_sc_window
   assert property (@(posedge i_clk) disable iff (!rst_n) i_tile_valid |-> !stream_idle_r)
   else $error("tile outside a block");
 
+  a_drain_slot_free :
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+      (i_tile_valid && dr_mem_rd) |-> fill_slot_r != dr_mem_slot)
+  else $error("tile written into the slot being drained");
+
   // A committing decode never has a delta still queued for its own code; if it had, the
-  // decode read an out-of-date syndrome and should have been stale.
+  // decode read an out-of-date syndrome and should have been stale. The check reads
+  // registers of the commit stages and the queues by name, so it is left out when either
+  // part is simulated as a netlist.
+`ifndef BFEC_COMMIT_DQ_NETLIST
   logic [DECODERS-1:0] commit_queued;
   always_comb begin
     for (int d = 0; d < DECODERS; d++) begin
@@ -514,11 +522,7 @@ module bfec_sc_window
   a_commit_not_queued :
   assert property (@(posedge i_clk) disable iff (!rst_n) (commit & commit_queued) == '0)
   else $error("commit of a code with a delta still queued");
-
-  a_drain_slot_free :
-  assert property (@(posedge i_clk) disable iff (!rst_n)
-      (i_tile_valid && dr_mem_rd) |-> fill_slot_r != dr_mem_slot)
-  else $error("tile written into the slot being drained");
+`endif
 `endif
 
 endmodule
