@@ -266,9 +266,12 @@ gls-top-noise-free: $(GLS_TOP_NETLISTS) $(MODEL_SO) $(TOP_TB_SO)
 
 # bfec_top in RTL with one unit's netlist in place of its RTL. The unit keeps its package, which
 # the RTL around it may import. The window netlist holds the component decoders, and the top's
-# own netlist takes the units in RTL. A window part's netlist can stand in the same way, but
-# for the commit stage and the delta queues, whose registers the window's own assertions read.
-GLS_WINDOW_PARTS := $(filter-out bfec_sc_win_commit bfec_sc_win_dq,$(WINDOW_PARTS))
+# own netlist takes the units in RTL. A window part's netlist can stand in the same way. One
+# assertion of the window reads registers of the commit stages and the queues by name, and it
+# is compiled only while both are in RTL.
+GLS_WINDOW_PARTS := $(WINDOW_PARTS)
+gls_unit_defines_bfec_sc_win_commit := $(call sim_define,BFEC_COMMIT_DQ_NETLIST)
+gls_unit_defines_bfec_sc_win_dq := $(call sim_define,BFEC_COMMIT_DQ_NETLIST)
 GLS_UNITS := $(TOP_UNITS) bfec_bch_dec bfec_top $(GLS_WINDOW_PARTS)
 GLS_RTL_FILES := $(foreach list,$(shell sed -n 's/^-f //p' $(RTL_F)),$(shell cat $(list))) \
   $(shell grep -v '^-f' $(RTL_F))
@@ -281,7 +284,7 @@ gls_unit_design = $(filter-out $(call gls_unit_rtl,$(1)),$(GLS_RTL_FILES)) $(cal
 
 define gls_unit_rule
 gls-unit-noise-free-$(1): $(call gls_unit_netlist,$(1)) $(MODEL_SO) $(TOP_TB_SO)
-	$$(call gls_top_run,$(call gls_unit_design,$(1)),$(SYN_BUILD)/$(1)/gls/noise-free.log)
+	$$(call gls_top_run,$(gls_unit_defines_$(1)) $(call gls_unit_design,$(1)),$(SYN_BUILD)/$(1)/gls/noise-free.log)
 endef
 $(foreach unit,$(GLS_UNITS),$(eval $(call gls_unit_rule,$(unit))))
 .PHONY: $(addprefix gls-unit-noise-free-,$(GLS_UNITS))

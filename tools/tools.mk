@@ -8,6 +8,9 @@ SIM_FLAGS := --timescale 1ns/1ps
 # A failed assertion or $error ends the run with a non-zero exit.
 sim_run = $(SIM) $(SIM_FLAGS) --top $(1) --seed $(2) $(3)
 
+# Macro definition for one compile.
+sim_define = +define+$(1)
+
 # Random initial state of the flops below MODULE.
 sim_random_state = --two-state=random:$(1) --two-state-module $(2)
 
