@@ -627,7 +627,7 @@ Sub-modules are laid out by ``make pnr-<module>`` with the same config and const
 
 ``bfec_sc_win_drain`` misses hold at both corners on about 8,000 endpoints, by up to 53 ps, in the table's attempt from commit ``cf9b300``. Each is a path from an input port, which the constraints give a minimum delay of 20 ps, through a few gates into a row register whose clock arrives 140 ps (BC) or 218 ps (WC) after the ideal edge. Hold repair inserted 16,684 buffers at the clock tree stage and stopped at its buffer limit. The input budget assumes an ideal clock at the launching neighbour, while the router measures a propagated clock at the capturing register, so a block whose inputs feed registers almost directly misses hold by about its clock insertion delay. Equivalence and the reset check were not run on the drain, because ``make pnr-<module>`` stops at the failed slack check.
 
-Inside the window every drain input is launched by a block memory macro or a register on the same clock tree as the drain's rows. For the second attempt ``syn/bfec_sc_win_drain.sdc`` is therefore read after ``syn/bfec.sdc`` for the drain alone, by synthesis and layout. It gives every input a minimum delay of 120 ps, the smaller insertion delay of the first attempt less 20 ps for skew between branches. The units keep their constraints and port budgets. Synthesis does not time hold, so the drain netlist was kept and not synthesized again for this file. The second attempt was laid out from commit ``a83832a`` (the drain's RTL is that of ``325ef47``) by ``make pnr-bfec_sc_win_drain PNR_CORES=8`` with the machine to itself. It met setup and hold at both corners with no unrouted net and no router DRC violation, and its routed netlist was proved equal to its RTL. It took 3 min 51 s from synthesis to the equivalence verdict and peaked at 2.0 GB, against 36 min 42 s for the first attempt, whose hold repair had inserted 16,684 buffers. The reset check is run by ``make pnr-<unit>`` for units only, so it was not run on the drain.
+Inside the window every drain input is launched by a block memory macro or a register on the same clock tree as the drain's rows. For the second attempt ``syn/bfec_sc_win_drain.sdc`` is therefore read after ``syn/bfec.sdc`` for the drain alone, by synthesis and layout. It gives every input a minimum delay of 120 ps, the smaller insertion delay of the first attempt less 20 ps for skew between branches. The units keep their constraints and port budgets. Synthesis does not time hold, so the drain netlist was kept and not synthesized again for this file. The second attempt was laid out from commit ``a83832a`` (the drain's RTL is that of ``325ef47``) by ``make pnr-bfec_sc_win_drain PNR_CORES=8`` with the machine to itself. It met setup and hold at both corners with no unrouted net and no router DRC violation, and its routed netlist was proved equal to its RTL. It took 3 min 51 s from synthesis to the equivalence verdict and peaked at 2.0 GB, against 36 min 42 s for the first attempt, whose hold repair had inserted 16,684 buffers. ``make pnr-<unit>`` then ran the reset check for units only, so it was not run on the drain, and that routed netlist was not kept (see Reset check of sub-modules).
 
 The two inner decoder sub-modules were proved equal to their RTL by the last step of ``make pnr-<module>``, ``bfec_ldpc_cnu`` in 24 s and ``bfec_ldpc_layer`` in 1 min 22 s. They were synthesized with 4,522 cells (652 flops) and 73,655 cells (10,944 flops), with 241 ps and 139 ps of slack by the estimate.
 
@@ -728,6 +728,152 @@ The routed results of ``bfec_bch_dec`` and ``bfec_tx`` come from their layouts o
 
 ``make gls-reset-bfec_top`` runs the same check on the linked netlist (5,493,414 cells), with the eight control outputs of ``bfec_top``: ``o_rx_tvalid``, ``o_rx_tlast``, ``o_rx_tuser``, ``o_tx_tready``, ``o_line_valid``, ``o_pready``, ``o_pslverr`` and ``o_irq``. All 17 checks passed, in 56 s and 7.0 GB.
 
+Reset check of sub-modules
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The window parts are synthesized and laid out as tops of their own, so each has a reset bench in ``dv/gls`` too. ``make gls-reset-<module>`` runs it on the synthesized netlist and ``make gls-reset-routed-<module>`` on the routed one (``GLS_PNR_BUILD`` may name another build's layout folder). ``make pnr-<module>`` runs the routed check after the equivalence check, as for units. The benches share the checker and its sequence with the unit benches: four cycles in reset, then 16 cycles out of reset, 17 checks in all. A bench connects only the ports it drives idle or checks. Every other input is left open and therefore unknown in every cycle, and every other output is left open.
+
+Inside the window a part's inputs come from other parts, which take the same reset. The idle inputs follow from the reset state the window note gives for the sending part:
+
+- valid, start and strobe inputs are low, and so is the valid bit of every issue, mark, queue entry and feed,
+- the candidate bit of a feed is low as well, because the commit stages read it as control (see below),
+- the slot tables hold slots 0 to 5 in order, as after the block indices restart at 0, and the queue counts are zero,
+- the schedule's cycle and last stripe hold one random known value for the run, since no value is given for them out of reset,
+- the tracker's queries take a new random code in every cycle, because a stale bit read at an unknown code is unknown in RTL as well.
+
+The control outputs are those that another part or the window top reads as control without a qualifier. Addresses, slots, lane fields, flip codes, syndromes and drained rows count only under a strobe or valid bit that is checked, and are left out.
+
+.. list-table:: Control outputs of the window parts
+   :header-rows: 1
+
+   * - Part
+     - Control outputs checked
+     - Reason
+   * - ``bfec_sc_win_sched``
+     - ``o_busy``, ``o_stripe_valid``, ``o_unreplayed``, the valid bit of the ten issues, ``o_tau``, ``o_q_last``
+     - issue registers and pass state, which a reset clears. The records take the cycle and last stripe as control
+   * - ``bfec_sc_win_syn``
+     - ``o_dec_valid`` (10), ``o_row_held``
+     - decoder valid pipeline and held row syndromes. ``o_dr_syn`` is data of the drain's read
+   * - ``bfec_sc_win_rec``
+     - ``o_rel_rd``, ``o_rmw_rd``, ``o_rmw_wr``, the valid and candidate bits of the ten feeds
+     - memory strobes, and the bits of a feed that the commit stages read as control
+   * - ``bfec_sc_win_commit``
+     - ``o_commit`` (10), ``o_ret_stale`` (5), the valid bit of the 30 marks and the 160 queue inputs, the four event counts
+     - decisions, replay list input, tracker marks, queue inputs and events
+   * - ``bfec_sc_win_track``
+     - ``o_query_bit`` (10)
+     - stale bits of the codes about to be decided
+   * - ``bfec_sc_win_dq``
+     - the valid bit of the 32 heads written to the store, ``o_count`` (32 x 3), ``o_query_hit`` (10)
+     - store writes, the room input of the commit stages and the tracker's read
+   * - ``bfec_sc_win_drain``
+     - ``o_mem_rd``, ``o_syn_rd``, ``o_drain_valid``
+     - read strobes and the drain valid
+
+Four sub-modules have no reset bench, because they have no control output to check. ``bfec_sc_win_mem`` drives only macro read data. ``bfec_ldpc_cnu``, ``bfec_ldpc_layer`` and ``bfec_ldpc_codeword`` have no reset port and only datapath outputs: no datapath register of the inner decoder is reset, and its valid and eos shift registers are in ``bfec_ldpc_dec``, whose own reset check covers them.
+
+The tracker's stale bit follows its query code within the cycle, and the records' feeds follow the schedule's cycle. Both benches therefore drive their idle inputs from the last cycle of reset (``IDLE_IN_RESET`` of the checker), as the parts that send those inputs are in reset as well. With unknown inputs in every reset cycle, the tracker's query bits and the records' feed valid and candidate bits are unknown in reset on the netlists, and all 16 checks out of reset pass. The records' RTL keeps those bits known in reset, so there the difference is pessimism of the netlist.
+
+The commit stages take the candidate bit of a feed as control without its valid bit. With every valid bit low and the candidate bits unknown, the RTL of the commit stages gives unknown decisions in 15 of the 17 checks, and its own assertion that a commit is a candidate fails. Inside the window this holds only while the records keep the candidate bit known out of reset, which their bench checks. We left the design as it is.
+
+.. list-table:: Reset check of sub-modules from unknown state
+   :header-rows: 1
+
+   * - Part
+     - Netlist
+     - RTL commit
+     - Checks
+     - Cycles
+     - Result
+     - Time, memory
+     - Make target
+   * - ``bfec_sc_win_sched``
+     - synthesized, 6,197 cells
+     - ``48fc047``
+     - 17
+     - 4 + 16
+     - pass
+     - 0.4 s, 86 MB
+     - ``make gls-reset-bfec_sc_win_sched``
+   * -
+     - routed, 6,824 cells
+     - ``48fc047``
+     - 17
+     - 4 + 16
+     - pass
+     - 0.4 s, 88 MB
+     - ``make gls-reset-routed-bfec_sc_win_sched``
+   * - ``bfec_sc_win_drain``
+     - synthesized, 65,533 cells
+     - ``48fc047``
+     - 17
+     - 4 + 16
+     - pass
+     - 0.7 s, 177 MB
+     - ``make gls-reset-bfec_sc_win_drain``
+   * - ``bfec_sc_win_rec``
+     - synthesized, 129,051 cells
+     - ``48fc047``
+     - 17
+     - 4 + 16
+     - pass
+     - 1.6 s, 267 MB
+     - ``make gls-reset-bfec_sc_win_rec``
+   * - ``bfec_sc_win_commit``
+     - synthesized, 264,308 cells
+     - ``48fc047``
+     - 17
+     - 4 + 16
+     - pass
+     - 2.5 s, 400 MB
+     - ``make gls-reset-bfec_sc_win_commit``
+   * - ``bfec_sc_win_track``
+     - synthesized, 150,126 cells
+     - ``48fc047``
+     - 17
+     - 4 + 16
+     - pass
+     - 1.8 s, 292 MB
+     - ``make gls-reset-bfec_sc_win_track``
+   * - ``bfec_sc_win_dq``
+     - synthesized, 100,866 cells
+     - ``48fc047``
+     - 17
+     - 4 + 16
+     - pass
+     - 0.8 s, 229 MB
+     - ``make gls-reset-bfec_sc_win_dq``
+
+The routed schedule is the layout of ``make pnr-bfec_sc_win_sched`` from ``48fc047`` in another build, which met both corners and was proved equal to its RTL. It was checked in place with ``GLS_PNR_BUILD``. The drain's routed netlist of ``a83832a`` was not kept, so its routed check has not been run. The other parts have not been laid out. Every netlist here is well under a million cells and ran outside the large lane.
+
+To show that each bench can fail, a copy of each synthesized netlist had one register's reset tied off: the reset input of the gate in front of each flop of that register was tied to its inactive value. These are deliberate test bugs, and the copies are not committed.
+
+.. list-table:: Reset checks on netlist copies with one reset broken
+   :header-rows: 1
+
+   * - Part
+     - Register, gates tied
+     - Result
+   * - ``bfec_sc_win_sched``
+     - ``busy_r``, 1
+     - fail, 17 of 17 checks (busy, stripe valid and two bits of the cycle unknown)
+   * - ``bfec_sc_win_drain``
+     - one bit of ``a_r``, 1
+     - fail, 17 of 17 checks (``o_mem_rd`` and later ``o_syn_rd`` unknown)
+   * - ``bfec_sc_win_rec``
+     - ``ev_valid_r``, 16
+     - fail, 15 of 17 checks (the three memory strobes unknown)
+   * - ``bfec_sc_win_commit``
+     - ``p1_feed_r``, 30
+     - fail, 2 of 17 checks (decisions and event counts unknown in the first two cycles out of reset)
+   * - ``bfec_sc_win_track``
+     - ``bit_r``, 2,048
+     - fail, 17 of 17 checks (every query bit unknown)
+   * - ``bfec_sc_win_dq``
+     - ``valid_r``, 128
+     - fail, 1 of 17 checks (head valids, counts and hits unknown in reset)
+
 Noise-free case with one unit's netlist
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -736,7 +882,7 @@ Noise-free case with one unit's netlist
 - six frames are sent, and the four that follow the lock are compared with the model exactly as in the RTL case,
 - with ``+known_check`` the eight control outputs of ``bfec_top`` are checked in every cycle out of reset (3,017 cycles), as in ``test-top-x-start``.
 
-The run is four-state from unknown flops and RAM words, with the reset of 8 cycles that ``test-top-x-start`` also uses. The same case runs with the top's own netlist (glue and registered resets, units in RTL) and with each window part's netlist. The commit stage and the delta queues of the window have no case of their own, because the window's assertions read their registers by hierarchical name. To show that the case can fail, one output inverter of ``o_rx_tdata[100]`` in a copy of the output-stage netlist was turned into a buffer, and every frame then differed from the model in 239 bits.
+The run is four-state from unknown flops and RAM words, with the reset of 8 cycles that ``test-top-x-start`` also uses. The same case runs with the top's own netlist (glue and registered resets, units in RTL) and with each window part's netlist. To show that the case can fail, one output inverter of ``o_rx_tdata[100]`` in a copy of the output-stage netlist was turned into a buffer, and every frame then differed from the model in 239 bits.
 
 .. list-table:: Noise-free case, one netlist in the RTL top (``make gls-unit-noise-free-<unit>``)
    :header-rows: 1
@@ -812,6 +958,27 @@ The run is four-state from unknown flops and RAM words, with the reset of 8 cycl
 
 The table describes the netlists of ``202d781``. On the netlists of ``325ef47``, which hold the lane-field fix below, the two cases that failed were run again after ``make synth``. ``make gls-unit-noise-free-bfec_sc_win_mem`` passed in 1 min 16 s and 2.5 GB, and ``make gls-unit-noise-free-bfec_sc_window`` (2,101,812 cells) in 1 min 59 s and 6.6 GB. In both, four frames came out in order and matched the model in all 4,002 checks, and the control outputs were known in all 3,017 cycles out of reset. Their lines were taken out of ``dv/known_failures.txt``.
 
+The commit stages and the delta queues run the case as well. One assertion of ``bfec_sc_window`` (``a_commit_not_queued``) reads their registers by name, so it is compiled only while both are in RTL. Their two targets define ``BFEC_COMMIT_DQ_NETLIST``, which removes it, and every other build keeps it. On the netlists of ``48fc047`` both passed: four frames in order and equal to the model in all 4,002 checks, and the control outputs known in all 3,017 cycles out of reset.
+
+.. list-table:: Noise-free case with the commit stages or the queues as a netlist
+   :header-rows: 1
+
+   * - Netlist
+     - Cells
+     - Result
+     - Time, memory
+     - Make target
+   * - ``bfec_sc_win_commit``
+     - 264,308
+     - pass
+     - 1 min 23 s, 1.9 GB
+     - ``make gls-unit-noise-free-bfec_sc_win_commit``
+   * - ``bfec_sc_win_dq``
+     - 100,866
+     - pass
+     - 1 min 19 s, 1.9 GB
+     - ``make gls-unit-noise-free-bfec_sc_win_dq``
+
 Unknown data from the block memory
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -846,5 +1013,7 @@ Not run
 - Layouts at ``325ef47``. The routed ``bfec_regs`` and ``bfec_handoff`` describe ``202d781``, and their RTL has changed since for the boundary registers.
 - Equivalence of any netlist of ``make synth`` before layout. The full design is not checked for equivalence as a whole.
 - The reset check on the routed netlist of ``bfec_outer_dec``, which was not laid out again.
+- The reset check on the routed netlists of the window parts other than the schedule. The drain's layout of ``a83832a`` was not kept, and the other parts have not been laid out.
+- A reset check of ``bfec_sc_win_mem``, ``bfec_ldpc_cnu``, ``bfec_ldpc_layer`` and ``bfec_ldpc_codeword``, which have no control output.
 - A timing of the linked design with its large nets buffered. The negative paths between units above are therefore judged by where they lose their time, not by a closed figure.
 - A gate-level run of any top-level case other than the noise-free one.

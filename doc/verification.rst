@@ -516,6 +516,16 @@ Failures
 - ``circulant-burst``. Inverting all 32 information bits of one circulant gives another inner codeword with every check satisfied. No LLR run is saturated long enough and no codeword fails 20 checks, so the burst rule does not fire and the 32 wrong bits leave the inner decoder saturated and reliable. The column codes that would correct them are vetoed, and frames 6 and 7 come out flagged, in the design and in the model alike. No frame passes wrong. The case stays in ``dv/known_failures.txt``.
 - ``ber-step``. In this run ``BER_COUNT`` of the two windows before the step read 1,071 and 1,096 against 1,070 and 1,081 inner corrections of their frames. The handoff's new release stage had moved its frame event one cycle later while the correction count kept its timing, so the first word of the next frame was counted in the closing window. The count now passes through one more register, and ``ber-step``, ``counters`` and the five handoff cases pass with it. The whole of ``.ci/run`` was run again after that fix and after the power-up change of the testbench (assertions start after two reset cycles): 117 tests passed and ``circulant-burst`` failed as listed, in 923 s on eight cores (lint 100 s, elab 10 s, formal 287 s, mutants 59 s, test 467 s). The whole of ``.ci/run`` with the coverage step was later run on commit ``c15f690``, in a fresh clone with an empty home folder: 125 tests passed and ``circulant-burst`` failed as listed, mutants killed 29 of 30 with M30 waived, every proof passed, and coverage met its targets, in 2,802 s on eight cores that a layout shared (lint 162 s, elab 14 s, formal 338 s, mutants 81 s, coverage 2,063 s beside them, test 739 s). A second whole run at ``4fe09ee`` with the machine to itself gave the same results in 2,317 s (lint 127 s, elab 9 s, formal 244 s, mutants 76 s, coverage 1,723 s beside them, test 594 s).
 
+Gate-level checks
+-----------------
+
+Netlists run in the simulator on the platform's cell models, without timing and from unknown flops and RAM words. The checks and their results are in the implementation notes (section "Gate-level simulation"):
+
+- the reset check, with every control output known in each of 16 cycles out of reset, on every unit, on the linked top and on each window part that has control outputs, synthesized and routed (``make gls-reset-<unit>``, ``make gls-reset-<module>``, ``make gls-reset-bfec_top``, ``make gls-reset-routed-<unit>``, ``make gls-reset-routed-<module>``),
+- the noise-free case of this testbench with ``+known_check``, on the linked netlist (``make gls-top-noise-free``) and with the netlist of one unit or window part in the RTL top (``make gls-unit-noise-free-<unit>``).
+
+They need the netlists of a synthesis run or a layout, so ``make test`` does not run them.
+
 Not checked yet
 ---------------
 
