@@ -7,9 +7,7 @@ module bfec_bch_dec_reset_tb;
   logic idle;
 
   logic i_valid;
-  syn_t i_syn;
   logic o_valid;
-  bch_loc_t o_loc;
 
   // IDLE INPUTS
   assign i_valid = idle ? 1'b0 : 1'bx;
@@ -18,9 +16,9 @@ module bfec_bch_dec_reset_tb;
       .i_clk  (clk),
       .i_rst_n(rst_n),
       .i_valid(i_valid),
-      .i_syn  (i_syn),
+      .i_syn  (),
       .o_valid(o_valid),
-      .o_loc  (o_loc)
+      .o_loc  ()
   );
 
   bfec_gls_reset_check #(

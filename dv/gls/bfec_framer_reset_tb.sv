@@ -8,11 +8,8 @@ module bfec_framer_reset_tb;
 
   rx_cfg_t i_cfg;
   logic i_valid;
-  llr_t [LANES-1:0] i_llr;
   logic o_valid;
-  word_tag_t o_tag;
   logic o_eos;
-  llr_t [LANES-1:0] o_llr;
   logic o_locked;
   logic o_inverted;
   logic o_ev_lock;
@@ -29,11 +26,11 @@ module bfec_framer_reset_tb;
       .i_rst_n(rst_n),
       .i_cfg(i_cfg),
       .i_valid(i_valid),
-      .i_llr(i_llr),
+      .i_llr(),
       .o_valid(o_valid),
-      .o_tag(o_tag),
+      .o_tag(),
       .o_eos(o_eos),
-      .o_llr(o_llr),
+      .o_llr(),
       .o_locked(o_locked),
       .o_inverted(o_inverted),
       .o_ev_lock(o_ev_lock),

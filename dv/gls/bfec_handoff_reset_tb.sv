@@ -8,21 +8,14 @@ module bfec_handoff_reset_tb;
 
   rx_cfg_t i_cfg;
   logic i_valid;
-  word_tag_t i_tag;
   logic i_eos;
-  ldpc_cw_t [CW_PER_CYCLE-1:0] i_cw;
   logic i_llr_valid;
-  llr_t [LANES-1:0] i_llr;
   logic [BLK_START_COPIES-1:0] o_blk_start;
-  blk_info_t o_blk_info;
   logic [BLK_DONE_COPIES-1:0] o_blk_done;
   logic o_eos;
   logic o_tile_valid;
-  tile_wr_t o_tile;
   logic [ROWS_PER_CYCLE-1:0] o_rsyn_valid;
-  row_syn_t [ROWS_PER_CYCLE-1:0] o_rsyn;
   logic o_csyn_valid;
-  col_syn_t o_csyn;
   logic [$clog2(CW_PER_CYCLE*INNER_K+1)-1:0] o_ev_inner_corr;
 
   // IDLE INPUTS
@@ -36,21 +29,21 @@ module bfec_handoff_reset_tb;
       .i_rst_n(rst_n),
       .i_cfg(i_cfg),
       .i_valid(i_valid),
-      .i_tag(i_tag),
+      .i_tag(),
       .i_eos(i_eos),
-      .i_cw(i_cw),
+      .i_cw(),
       .i_llr_valid(i_llr_valid),
-      .i_llr(i_llr),
+      .i_llr(),
       .o_blk_start(o_blk_start),
-      .o_blk_info(o_blk_info),
+      .o_blk_info(),
       .o_blk_done(o_blk_done),
       .o_eos(o_eos),
       .o_tile_valid(o_tile_valid),
-      .o_tile(o_tile),
+      .o_tile(),
       .o_rsyn_valid(o_rsyn_valid),
-      .o_rsyn(o_rsyn),
+      .o_rsyn(),
       .o_csyn_valid(o_csyn_valid),
-      .o_csyn(o_csyn),
+      .o_csyn(),
       .o_ev_inner_corr(o_ev_inner_corr)
   );
 

@@ -7,13 +7,9 @@ module bfec_ldpc_dec_reset_tb;
   logic idle;
 
   logic i_valid;
-  word_tag_t i_tag;
   logic i_eos;
-  llr_t [LANES-1:0] i_llr;
   logic o_valid;
-  word_tag_t o_tag;
   logic o_eos;
-  ldpc_cw_t [CW_PER_CYCLE-1:0] o_cw;
 
   // IDLE INPUTS
   assign i_valid = idle ? 1'b0 : 1'bx;
@@ -23,13 +19,13 @@ module bfec_ldpc_dec_reset_tb;
       .i_clk(clk),
       .i_rst_n(rst_n),
       .i_valid(i_valid),
-      .i_tag(i_tag),
+      .i_tag(),
       .i_eos(i_eos),
-      .i_llr(i_llr),
+      .i_llr(),
       .o_valid(o_valid),
-      .o_tag(o_tag),
+      .o_tag(),
       .o_eos(o_eos),
-      .o_cw(o_cw)
+      .o_cw()
   );
 
   bfec_gls_reset_check #(

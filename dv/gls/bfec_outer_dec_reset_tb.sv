@@ -7,9 +7,7 @@ module bfec_outer_dec_reset_tb;
   logic idle;
 
   logic i_valid;
-  drain_t i_drain;
   logic o_res_valid;
-  outer_res_t o_res;
 
   // IDLE INPUTS
   assign i_valid = idle ? 1'b0 : 1'bx;
@@ -18,9 +16,9 @@ module bfec_outer_dec_reset_tb;
       .i_clk(clk),
       .i_rst_n(rst_n),
       .i_valid(i_valid),
-      .i_drain(i_drain),
+      .i_drain(),
       .o_res_valid(o_res_valid),
-      .o_res(o_res)
+      .o_res()
   );
 
   bfec_gls_reset_check #(

@@ -8,13 +8,9 @@ module bfec_rx_out_reset_tb;
 
   logic i_rx_en;
   logic i_drain_valid;
-  drain_t i_drain;
   logic i_res_valid;
-  outer_res_t i_res;
   logic o_tvalid;
   logic i_tready;
-  logic [AXIS_W-1:0] o_tdata;
-  logic [AXIS_KEEP_W-1:0] o_tkeep;
   logic o_tlast;
   logic o_tuser;
   logic [$clog2(OUTER_CW*OUTER_T+1)-1:0] o_ev_outer_corr;
@@ -23,8 +19,6 @@ module bfec_rx_out_reset_tb;
   logic o_ev_frame_drop;
   logic o_ev_chk_fail;
   logic o_ev_mfc_jump;
-  logic [MFC_W-1:0] o_hdr_mfc;
-  logic [STATUS_W-1:0] o_hdr_status;
 
   // IDLE INPUTS
   assign i_rx_en = idle ? 1'b1 : 1'bx;
@@ -38,13 +32,13 @@ module bfec_rx_out_reset_tb;
       .i_rx_en(i_rx_en),
       .i_ram_en(rst_n),
       .i_drain_valid(i_drain_valid),
-      .i_drain(i_drain),
+      .i_drain(),
       .i_res_valid(i_res_valid),
-      .i_res(i_res),
+      .i_res(),
       .o_tvalid(o_tvalid),
       .i_tready(i_tready),
-      .o_tdata(o_tdata),
-      .o_tkeep(o_tkeep),
+      .o_tdata(),
+      .o_tkeep(),
       .o_tlast(o_tlast),
       .o_tuser(o_tuser),
       .o_ev_outer_corr(o_ev_outer_corr),
@@ -53,8 +47,8 @@ module bfec_rx_out_reset_tb;
       .o_ev_frame_drop(o_ev_frame_drop),
       .o_ev_chk_fail(o_ev_chk_fail),
       .o_ev_mfc_jump(o_ev_mfc_jump),
-      .o_hdr_mfc(o_hdr_mfc),
-      .o_hdr_status(o_hdr_status)
+      .o_hdr_mfc(),
+      .o_hdr_status()
   );
 
   bfec_gls_reset_check #(

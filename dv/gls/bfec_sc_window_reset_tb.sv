@@ -7,17 +7,12 @@ module bfec_sc_window_reset_tb;
   logic idle;
 
   logic i_blk_start;
-  blk_info_t i_blk_info;
   logic i_blk_done;
   logic i_eos;
   logic i_tile_valid;
-  tile_wr_t i_tile;
   logic [ROWS_PER_CYCLE-1:0] i_rsyn_valid;
-  row_syn_t [ROWS_PER_CYCLE-1:0] i_rsyn;
   logic i_csyn_valid;
-  col_syn_t i_csyn;
   logic o_drain_valid;
-  drain_t o_drain;
   logic [$clog2(DECODERS*SC_T+1)-1:0] o_ev_flips;
   logic [$clog2(DECODERS+1)-1:0] o_ev_veto;
   logic [$clog2(DECODERS+1)-1:0] o_ev_stale;
@@ -36,17 +31,17 @@ module bfec_sc_window_reset_tb;
       .i_clk(clk),
       .i_rst_n({WIN_RST_COPIES{rst_n}}),
       .i_blk_start({BLK_START_COPIES{i_blk_start}}),
-      .i_blk_info(i_blk_info),
+      .i_blk_info(),
       .i_blk_done({BLK_DONE_COPIES{i_blk_done}}),
       .i_eos(i_eos),
       .i_tile_valid(i_tile_valid),
-      .i_tile(i_tile),
+      .i_tile(),
       .i_rsyn_valid(i_rsyn_valid),
-      .i_rsyn(i_rsyn),
+      .i_rsyn(),
       .i_csyn_valid(i_csyn_valid),
-      .i_csyn(i_csyn),
+      .i_csyn(),
       .o_drain_valid(o_drain_valid),
-      .o_drain(o_drain),
+      .o_drain(),
       .o_ev_flips(o_ev_flips),
       .o_ev_veto(o_ev_veto),
       .o_ev_stale(o_ev_stale),

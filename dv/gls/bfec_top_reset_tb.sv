@@ -7,30 +7,17 @@ module bfec_top_reset_tb;
   logic idle;
 
   logic i_llr_valid;
-  llr_t [LANES-1:0] i_llr;
   logic o_rx_tvalid;
   logic i_rx_tready;
-  logic [AXIS_W-1:0] o_rx_tdata;
-  logic [AXIS_KEEP_W-1:0] o_rx_tkeep;
   logic o_rx_tlast;
   logic o_rx_tuser;
   logic i_tx_tvalid;
   logic o_tx_tready;
-  logic [AXIS_W-1:0] i_tx_tdata;
-  logic [AXIS_KEEP_W-1:0] i_tx_tkeep;
-  logic i_tx_tlast;
   logic o_line_valid;
   logic i_line_ready;
-  logic [LANES-1:0] o_line_bits;
   logic i_psel;
   logic i_penable;
-  logic i_pwrite;
-  logic [11:0] i_paddr;
-  logic [31:0] i_pwdata;
-  logic [3:0] i_pstrb;
-  logic [2:0] i_pprot;
   logic o_pready;
-  logic [31:0] o_prdata;
   logic o_pslverr;
   logic o_irq;
 
@@ -46,30 +33,30 @@ module bfec_top_reset_tb;
       .i_clk(clk),
       .i_rst_n(rst_n),
       .i_llr_valid(i_llr_valid),
-      .i_llr(i_llr),
+      .i_llr(),
       .o_rx_tvalid(o_rx_tvalid),
       .i_rx_tready(i_rx_tready),
-      .o_rx_tdata(o_rx_tdata),
-      .o_rx_tkeep(o_rx_tkeep),
+      .o_rx_tdata(),
+      .o_rx_tkeep(),
       .o_rx_tlast(o_rx_tlast),
       .o_rx_tuser(o_rx_tuser),
       .i_tx_tvalid(i_tx_tvalid),
       .o_tx_tready(o_tx_tready),
-      .i_tx_tdata(i_tx_tdata),
-      .i_tx_tkeep(i_tx_tkeep),
-      .i_tx_tlast(i_tx_tlast),
+      .i_tx_tdata(),
+      .i_tx_tkeep(),
+      .i_tx_tlast(),
       .o_line_valid(o_line_valid),
       .i_line_ready(i_line_ready),
-      .o_line_bits(o_line_bits),
+      .o_line_bits(),
       .i_psel(i_psel),
       .i_penable(i_penable),
-      .i_pwrite(i_pwrite),
-      .i_paddr(i_paddr),
-      .i_pwdata(i_pwdata),
-      .i_pstrb(i_pstrb),
-      .i_pprot(i_pprot),
+      .i_pwrite(),
+      .i_paddr(),
+      .i_pwdata(),
+      .i_pstrb(),
+      .i_pprot(),
       .o_pready(o_pready),
-      .o_prdata(o_prdata),
+      .o_prdata(),
       .o_pslverr(o_pslverr),
       .o_irq(o_irq)
   );

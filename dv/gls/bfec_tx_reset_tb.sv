@@ -10,12 +10,8 @@ module bfec_tx_reset_tb;
   logic [STATUS_W-1:0] i_tx_status;
   logic i_tx_tvalid;
   logic o_tx_tready;
-  logic [AXIS_W-1:0] i_tx_tdata;
-  logic [AXIS_KEEP_W-1:0] i_tx_tkeep;
-  logic i_tx_tlast;
   logic o_line_valid;
   logic i_line_ready;
-  logic [LANES-1:0] o_line_bits;
   logic o_ev_frame;
   logic o_ev_len_short;
   logic o_ev_len_long;
@@ -33,12 +29,12 @@ module bfec_tx_reset_tb;
       .i_tx_status(i_tx_status),
       .i_tx_tvalid(i_tx_tvalid),
       .o_tx_tready(o_tx_tready),
-      .i_tx_tdata(i_tx_tdata),
-      .i_tx_tkeep(i_tx_tkeep),
-      .i_tx_tlast(i_tx_tlast),
+      .i_tx_tdata(),
+      .i_tx_tkeep(),
+      .i_tx_tlast(),
       .o_line_valid(o_line_valid),
       .i_line_ready(i_line_ready),
-      .o_line_bits(o_line_bits),
+      .o_line_bits(),
       .o_ev_frame(o_ev_frame),
       .o_ev_len_short(o_ev_len_short),
       .o_ev_len_long(o_ev_len_long)
