@@ -627,7 +627,7 @@ Sub-modules are laid out by ``make pnr-<module>`` with the same config and const
 
 ``bfec_sc_win_drain`` misses hold at both corners on about 8,000 endpoints, by up to 53 ps, in the table's attempt from commit ``cf9b300``. Each is a path from an input port, which the constraints give a minimum delay of 20 ps, through a few gates into a row register whose clock arrives 140 ps (BC) or 218 ps (WC) after the ideal edge. Hold repair inserted 16,684 buffers at the clock tree stage and stopped at its buffer limit. The input budget assumes an ideal clock at the launching neighbour, while the router measures a propagated clock at the capturing register, so a block whose inputs feed registers almost directly misses hold by about its clock insertion delay. Equivalence and the reset check were not run on the drain, because ``make pnr-<module>`` stops at the failed slack check.
 
-Inside the window every drain input is launched by a block memory macro or a register on the same clock tree as the drain's rows. For the second attempt ``syn/bfec_sc_win_drain.sdc`` is therefore read after ``syn/bfec.sdc`` for the drain alone, by synthesis and layout. It gives every input a minimum delay of 120 ps, the smaller insertion delay of the first attempt less 20 ps for skew between branches. The units keep their constraints and port budgets. Synthesis does not time hold, so the drain netlist was kept and not synthesized again for this file. The second attempt was laid out from commit ``a83832a`` (the drain's RTL is that of ``325ef47``) by ``make pnr-bfec_sc_win_drain PNR_CORES=8`` with the machine to itself. It met setup and hold at both corners with no unrouted net and no router DRC violation, and its routed netlist was proved equal to its RTL. It took 3 min 51 s from synthesis to the equivalence verdict and peaked at 2.0 GB, against 36 min 42 s for the first attempt, whose hold repair had inserted 16,684 buffers. ``make pnr-<unit>`` then ran the reset check for units only, so it was not run on the drain, and that routed netlist was not kept (see Reset check of sub-modules).
+Inside the window every drain input is launched by a block memory macro or a register on the same clock tree as the drain's rows. For the second attempt ``syn/bfec_sc_win_drain.sdc`` is therefore read after ``syn/bfec.sdc`` for the drain alone, by synthesis and layout. It gives every input a minimum delay of 120 ps, the smaller insertion delay of the first attempt less 20 ps for skew between branches. The units keep their constraints and port budgets. Synthesis does not time hold, so the drain netlist was kept and not synthesized again for this file. The second attempt was laid out from commit ``a83832a`` (the drain's RTL is that of ``325ef47``) by ``make pnr-bfec_sc_win_drain PNR_CORES=8`` with the machine to itself. It met setup and hold at both corners with no unrouted net and no router DRC violation, and its routed netlist was proved equal to its RTL. It took 3 min 51 s from synthesis to the equivalence verdict and peaked at 2.0 GB, against 36 min 42 s for the first attempt, whose hold repair had inserted 16,684 buffers. ``make pnr-<unit>`` then ran the reset check for units only. It was run later on the copy of the routed netlist that the equivalence check kept (see Reset check of sub-modules).
 
 The two inner decoder sub-modules were proved equal to their RTL by the last step of ``make pnr-<module>``, ``bfec_ldpc_cnu`` in 24 s and ``bfec_ldpc_layer`` in 1 min 22 s. They were synthesized with 4,522 cells (652 flops) and 73,655 cells (10,944 flops), with 241 ps and 139 ps of slack by the estimate.
 
@@ -676,9 +676,9 @@ The synthesized netlists run in the simulator on the platform's cell models, wit
 Reset check
 ~~~~~~~~~~~
 
-``make gls-reset-<unit>`` holds ``i_rst_n`` low for four cycles with every other input unknown and checks the control outputs once. Reset is then released with the control inputs idle (valid and start strobes low, ready high, the configuration at its register reset values), while data inputs stay unknown, and the control outputs are checked in each of the next 16 cycles. A unit passes only if all 17 checks find every control output known. The benches in ``dv/gls`` share one checker (``bfec_gls_reset_check``), so each names only its ports and control outputs. ``bfec_regs`` keeps its own bench, which checks every output. ``make pnr-<unit>`` runs the same check on the routed netlist, and ``make gls-reset-routed-<unit>`` runs it alone. The checker run with no clock edge in reset fails every check on the transmit netlist, so the check can fail.
+``make gls-reset-<unit>`` holds ``i_rst_n`` low for four cycles with every other input unknown and checks the control outputs once. Reset is then released with the control inputs idle (valid and start strobes low, ready high, the configuration at its register reset values), while data inputs stay unknown, and the control outputs are checked in each of the next 16 cycles. A unit passes only if all 17 checks find every control output known. The benches in ``dv/gls`` share one checker (``bfec_gls_reset_check``), which drives clock and reset and checks the outputs it is given. Each bench declares only the inputs it drives idle and the control outputs it checks. Data inputs and the other outputs are left unconnected, so every data input is unknown in every cycle. ``bfec_regs`` keeps its own bench, which checks every output. ``make pnr-<unit>`` runs the same check on the routed netlist, and ``make gls-reset-routed-<unit>`` runs it alone. The checker run with no clock edge in reset fails every check on the transmit netlist, so the check can fail.
 
-Before this run the handoff bench left ``i_llr_valid`` and ``i_llr`` open, and the output-stage bench left ``i_ram_en`` open. Both are now driven: the LLR valid is low once reset is released, and the RAM enable follows the reset as in ``bfec_top``.
+Before this run the handoff bench left ``i_llr_valid`` open, and the output-stage bench ``i_ram_en``. Both are now driven: the LLR valid is low once reset is released, and the RAM enable follows the reset as in ``bfec_top``.
 
 .. list-table:: Reset check from unknown state (``make gls-reset-<unit>``)
    :header-rows: 1
@@ -731,7 +731,7 @@ The routed results of ``bfec_bch_dec`` and ``bfec_tx`` come from their layouts o
 Reset check of sub-modules
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The window parts are synthesized and laid out as tops of their own, so each has a reset bench in ``dv/gls`` too. ``make gls-reset-<module>`` runs it on the synthesized netlist and ``make gls-reset-routed-<module>`` on the routed one (``GLS_PNR_BUILD`` may name another build's layout folder). ``make pnr-<module>`` runs the routed check after the equivalence check, as for units. The benches share the checker and its sequence with the unit benches: four cycles in reset, then 16 cycles out of reset, 17 checks in all. A bench connects only the ports it drives idle or checks. Every other input is left open and therefore unknown in every cycle, and every other output is left open.
+The window parts are synthesized and laid out as tops of their own, so each has a reset bench in ``dv/gls`` too. ``make gls-reset-<module>`` runs it on the synthesized netlist and ``make gls-reset-routed-<module>`` on the routed one (``GLS_PNR_BUILD`` may name another build's layout folder). ``make pnr-<module>`` runs the routed check after the equivalence check, as for units. The benches share the checker, its sequence and the unconnected data ports with the unit benches: four cycles in reset, then 16 cycles out of reset, 17 checks in all.
 
 Inside the window a part's inputs come from other parts, which take the same reset. The idle inputs follow from the reset state the window note gives for the sending part:
 
@@ -812,6 +812,14 @@ The commit stages take the candidate bit of a feed as control without its valid 
      - pass
      - 0.7 s, 177 MB
      - ``make gls-reset-bfec_sc_win_drain``
+   * -
+     - routed, 82,423 cells
+     - ``325ef47``
+     - 17
+     - 4 + 16
+     - pass
+     - 0.6 s, 197 MB
+     - ``make gls-reset-routed-bfec_sc_win_drain``
    * - ``bfec_sc_win_rec``
      - synthesized, 129,051 cells
      - ``48fc047``
@@ -845,7 +853,7 @@ The commit stages take the candidate bit of a feed as control without its valid 
      - 0.8 s, 229 MB
      - ``make gls-reset-bfec_sc_win_dq``
 
-The routed schedule is the layout of ``make pnr-bfec_sc_win_sched`` from ``48fc047`` in another build, which met both corners and was proved equal to its RTL. It was checked in place with ``GLS_PNR_BUILD``. The drain's routed netlist of ``a83832a`` was not kept, so its routed check has not been run. The other parts have not been laid out. Every netlist here is well under a million cells and ran outside the large lane.
+The routed schedule is the layout of ``make pnr-bfec_sc_win_sched`` from ``48fc047`` in another build, which met both corners and was proved equal to its RTL. It was checked in place with ``GLS_PNR_BUILD``. The layout folder of the drain's second attempt (``a83832a``, drain RTL as in ``325ef47`` and ``48fc047``) no longer holds ``6_final.v``, but the equivalence step's copy of it (``eq/in/net.v``) was kept. That copy was placed where ``GLS_PNR_BUILD`` expects the routed netlist and checked. The other parts have not been laid out. Every netlist here is well under a million cells and ran outside the large lane.
 
 To show that each bench can fail, a copy of each synthesized netlist had one register's reset tied off: the reset input of the gate in front of each flop of that register was tied to its inactive value. These are deliberate test bugs, and the copies are not committed.
 
@@ -1013,7 +1021,7 @@ Not run
 - Layouts at ``325ef47``. The routed ``bfec_regs`` and ``bfec_handoff`` describe ``202d781``, and their RTL has changed since for the boundary registers.
 - Equivalence of any netlist of ``make synth`` before layout. The full design is not checked for equivalence as a whole.
 - The reset check on the routed netlist of ``bfec_outer_dec``, which was not laid out again.
-- The reset check on the routed netlists of the window parts other than the schedule. The drain's layout of ``a83832a`` was not kept, and the other parts have not been laid out.
+- The reset check on the routed netlists of the window parts other than the schedule and the drain, which have not been laid out.
 - A reset check of ``bfec_sc_win_mem``, ``bfec_ldpc_cnu``, ``bfec_ldpc_layer`` and ``bfec_ldpc_codeword``, which have no control output.
 - A timing of the linked design with its large nets buffered. The negative paths between units above are therefore judged by where they lose their time, not by a closed figure.
 - A gate-level run of any top-level case other than the noise-free one.
