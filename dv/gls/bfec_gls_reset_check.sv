@@ -4,7 +4,8 @@ module bfec_gls_reset_check #(
     parameter string NAMES = "",  // control outputs, most significant first
     parameter int unsigned RESET_CYCLES = 4,
     parameter int unsigned IDLE_IN_RESET = 0,  // last reset cycles with the inputs idle
-    parameter int unsigned IDLE_CYCLES = 16
+    parameter int unsigned IDLE_CYCLES = 16,
+    parameter int unsigned TRAFFIC_CYCLES = 8
 ) (
     output logic             o_clk,
     output logic             o_rst_n,
@@ -38,28 +39,44 @@ module bfec_gls_reset_check #(
   // while data inputs stay unknown. Outputs are sampled a quarter period after each edge.
   // An output that follows an input in the same cycle is known in reset only once that
   // input is, so such a bench takes idle inputs in the last IDLE_IN_RESET cycles of reset.
-  initial begin
+  task automatic reset_and_check(input int unsigned cycles, input string phase,
+                                 input bit check_in_reset);
     o_rst_n = 1'b0;
-    o_idle  = 1'b0;
-    for (int unsigned cycle = 1; cycle <= RESET_CYCLES; cycle++) begin
+    for (int unsigned cycle = 1; cycle <= cycles; cycle++) begin
+      if (cycle + IDLE_IN_RESET > cycles) o_idle = 1'b1;
       @(posedge o_clk);
       #(CLOCK_PERIOD / 4);
-      if (IDLE_IN_RESET != 0 && cycle + IDLE_IN_RESET == RESET_CYCLES) o_idle = 1'b1;
     end
-    check_control("in reset");
+    if (check_in_reset) check_control({phase, ", in reset"});
 
     o_idle  = 1'b1;
     o_rst_n = 1'b1;
     repeat (IDLE_CYCLES) begin
       @(posedge o_clk);
       #(CLOCK_PERIOD / 4);
-      check_control("after reset");
+      check_control({phase, ", after reset"});
     end
+  endtask
+
+  // POWER-UP AND MID-TRAFFIC RESETS
+  // The second reset follows cycles of unknown control inputs and lasts one cycle, which
+  // the interface specification makes a complete reset. Units whose registers take a
+  // registered copy of the reset reach their reset values only after that cycle, so the
+  // outputs are not checked within it.
+  initial begin
+    o_rst_n = 1'b0;
+    o_idle  = 1'b0;
+    reset_and_check(RESET_CYCLES, "power-up", 1'b1);
+
+    o_idle = 1'b0;
+    repeat (TRAFFIC_CYCLES) @(posedge o_clk);
+    #(CLOCK_PERIOD / 4);
+    reset_and_check(1, "mid-traffic", 1'b0);
 
     if (checks == 0 || errors != 0) begin
       $fatal(1, "reset check failed: %0d of %0d checks", errors, checks);
     end
-    $display("TEST PASSED: %0d checks, control outputs known from the end of reset", checks);
+    $display("TEST PASSED: %0d checks, control outputs known from the end of each reset", checks);
     $finish;
   end
 
