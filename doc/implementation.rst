@@ -676,7 +676,7 @@ The synthesized netlists run in the simulator on the platform's cell models, wit
 Reset check
 ~~~~~~~~~~~
 
-``make gls-reset-<unit>`` holds ``i_rst_n`` low for four cycles with every other input unknown and checks the control outputs once. Reset is then released with the control inputs idle (valid and start strobes low, ready high, the configuration at its register reset values), while data inputs stay unknown, and the control outputs are checked in each of the next 16 cycles. A unit passes only if all 17 checks find every control output known. The benches in ``dv/gls`` share one checker (``bfec_gls_reset_check``), which drives clock and reset and checks the outputs it is given. Each bench declares only the inputs it drives idle and the control outputs it checks. Data inputs and the other outputs are left unconnected, so every data input is unknown in every cycle. ``bfec_regs`` keeps its own bench, which checks every output. ``make pnr-<unit>`` runs the same check on the routed netlist, and ``make gls-reset-routed-<unit>`` runs it alone. The checker run with no clock edge in reset fails every check on the transmit netlist, so the check can fail.
+``make gls-reset-<unit>`` holds ``i_rst_n`` low for four cycles with every other input unknown and checks the control outputs once. Reset is then released with the control inputs idle (valid and start strobes low, ready high, the configuration at its register reset values), while data inputs stay unknown, and the control outputs are checked in each of the next 16 cycles. The control inputs are then unknown for eight cycles, ``i_rst_n`` is low for a single cycle, which the interface specification makes a complete reset, and the control outputs are checked in each of the 16 cycles after it. They are not checked within that reset cycle, because a unit that takes a registered copy of the reset reaches its reset values one cycle later. A unit passes only if all 33 checks find every control output known. The benches in ``dv/gls`` share one checker (``bfec_gls_reset_check``), which drives clock and reset and checks the outputs it is given. Each bench declares only the inputs it drives idle and the control outputs it checks. Data inputs and the other outputs are left unconnected, so every data input is unknown in every cycle. ``bfec_regs`` keeps its own bench, which checks every output. ``make pnr-<unit>`` runs the same check on the routed netlist, and ``make gls-reset-routed-<unit>`` runs it alone. The checker run with no clock edge in reset fails every check on the transmit netlist, so the check can fail.
 
 Before this run the handoff bench left ``i_llr_valid`` open, and the output-stage bench ``i_ram_en``. Both are now driven: the LLR valid is low once reset is released, and the RAM enable follows the reset as in ``bfec_top``.
 
@@ -724,6 +724,8 @@ Before this run the handoff bench left ``i_llr_valid`` open, and the output-stag
      - pass (joined from its parts)
      - not laid out
 
+The table describes the first reset alone (17 checks). The one-cycle reset after unknown inputs was added in ``a4125fa``. With it, ``bfec_bch_dec`` and ``bfec_outer_dec`` (synthesized from ``48fc047``) and ``bfec_rx_out``, ``bfec_handoff`` and ``bfec_framer`` (netlists of another build, read with ``GLS_NETLIST_DIR``) pass all 33 checks, and every unit bench passes on its RTL. ``bfec_tx``, ``bfec_ldpc_dec``, ``bfec_sc_window`` and ``bfec_top`` were not run again on a netlist: no transmit netlist was at hand, and the other three are over a million cells.
+
 The routed results of ``bfec_bch_dec`` and ``bfec_tx`` come from their layouts of ``cf9b300`` or earlier. Those of ``bfec_regs`` (``make pnr-bfec_regs``) and ``bfec_handoff`` (``make gls-reset-routed-bfec_handoff``, 7 s, 0.6 GB) come from their layouts of ``202d781``.
 
 ``make gls-reset-bfec_top`` runs the same check on the linked netlist (5,493,414 cells), with the eight control outputs of ``bfec_top``: ``o_rx_tvalid``, ``o_rx_tlast``, ``o_rx_tuser``, ``o_tx_tready``, ``o_line_valid``, ``o_pready``, ``o_pslverr`` and ``o_irq``. All 17 checks passed, in 56 s and 7.0 GB.
@@ -731,7 +733,7 @@ The routed results of ``bfec_bch_dec`` and ``bfec_tx`` come from their layouts o
 Reset check of sub-modules
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The window parts are synthesized and laid out as tops of their own, so each has a reset bench in ``dv/gls`` too. ``make gls-reset-<module>`` runs it on the synthesized netlist and ``make gls-reset-routed-<module>`` on the routed one (``GLS_PNR_BUILD`` may name another build's layout folder). ``make pnr-<module>`` runs the routed check after the equivalence check, as for units. The benches share the checker, its sequence and the unconnected data ports with the unit benches: four cycles in reset, then 16 cycles out of reset, 17 checks in all.
+The window parts are synthesized and laid out as tops of their own, so each has a reset bench in ``dv/gls`` too. ``make gls-reset-<module>`` runs it on the synthesized netlist and ``make gls-reset-routed-<module>`` on the routed one (``GLS_PNR_BUILD`` may name another build's layout folder). ``make pnr-<module>`` runs the routed check after the equivalence check, as for units. The benches share the checker, its two resets and the unconnected data ports with the unit benches, 33 checks in all.
 
 Inside the window a part's inputs come from other parts, which take the same reset. The idle inputs follow from the reset state the window note gives for the sending part:
 
@@ -773,7 +775,7 @@ The control outputs are those that another part or the window top reads as contr
 
 Four sub-modules have no reset bench, because they have no control output to check. ``bfec_sc_win_mem`` drives only macro read data. ``bfec_ldpc_cnu``, ``bfec_ldpc_layer`` and ``bfec_ldpc_codeword`` have no reset port and only datapath outputs: no datapath register of the inner decoder is reset, and its valid and eos shift registers are in ``bfec_ldpc_dec``, whose own reset check covers them.
 
-The tracker's stale bit follows its query code within the cycle, and the records' feeds follow the schedule's cycle. Both benches therefore drive their idle inputs from the last cycle of reset (``IDLE_IN_RESET`` of the checker), as the parts that send those inputs are in reset as well. With unknown inputs in every reset cycle, the tracker's query bits and the records' feed valid and candidate bits are unknown in reset on the netlists, and all 16 checks out of reset pass. The records' RTL keeps those bits known in reset, so there the difference is pessimism of the netlist.
+The tracker's stale bit follows its query code within the cycle, and the records' feeds follow the schedule's cycle. Both benches therefore drive their idle inputs from the last cycle of each reset (``IDLE_IN_RESET`` of the checker), as the parts that send those inputs are in reset as well. With unknown inputs in every reset cycle, the tracker's query bits and the records' feed valid and candidate bits are unknown in reset on the netlists, and all 16 checks out of reset pass. The records' RTL keeps those bits known in reset, so there the difference is pessimism of the netlist.
 
 The commit stages take the candidate bit of a feed as control without its valid bit. With every valid bit low and the candidate bits unknown, the RTL of the commit stages gives unknown decisions in 15 of the 17 checks, and its own assertion that a commit is a candidate fails. Inside the window this holds only while the records keep the candidate bit known out of reset, which their bench checks. We left the design as it is.
 
@@ -791,67 +793,79 @@ The commit stages take the candidate bit of a feed as control without its valid 
    * - ``bfec_sc_win_sched``
      - synthesized, 6,197 cells
      - ``48fc047``
-     - 17
-     - 4 + 16
+     - 33
+     - 4 + 16, 8 + 1 + 16
      - pass
-     - 0.4 s, 86 MB
+     - 0.2 s, 82 MB
      - ``make gls-reset-bfec_sc_win_sched``
    * -
      - routed, 6,824 cells
      - ``48fc047``
-     - 17
-     - 4 + 16
+     - 33
+     - 4 + 16, 8 + 1 + 16
      - pass
-     - 0.4 s, 88 MB
+     - 0.3 s, 96 MB
      - ``make gls-reset-routed-bfec_sc_win_sched``
-   * - ``bfec_sc_win_drain``
-     - synthesized, 65,533 cells
+   * - ``bfec_sc_win_syn``
+     - synthesized, 694,140 cells
      - ``48fc047``
-     - 17
-     - 4 + 16
+     - 33
+     - 4 + 16, 8 + 1 + 16
      - pass
-     - 0.7 s, 177 MB
-     - ``make gls-reset-bfec_sc_win_drain``
-   * -
-     - routed, 82,423 cells
-     - ``325ef47``
-     - 17
-     - 4 + 16
-     - pass
-     - 0.6 s, 197 MB
-     - ``make gls-reset-routed-bfec_sc_win_drain``
+     - 10.6 s, 1.4 GB
+     - ``make gls-reset-bfec_sc_win_syn``
    * - ``bfec_sc_win_rec``
      - synthesized, 129,051 cells
      - ``48fc047``
-     - 17
-     - 4 + 16
+     - 33
+     - 4 + 16, 8 + 1 + 16
      - pass
-     - 1.6 s, 267 MB
+     - 1.7 s, 258 MB
      - ``make gls-reset-bfec_sc_win_rec``
    * - ``bfec_sc_win_commit``
      - synthesized, 264,308 cells
      - ``48fc047``
-     - 17
-     - 4 + 16
-     - pass
-     - 2.5 s, 400 MB
+     - 33
+     - 4 + 16, 8 + 1 + 16
+     - fail, 1 of 33 (below)
+     - 2.5 s, 444 MB
      - ``make gls-reset-bfec_sc_win_commit``
    * - ``bfec_sc_win_track``
      - synthesized, 150,126 cells
      - ``48fc047``
-     - 17
-     - 4 + 16
+     - 33
+     - 4 + 16, 8 + 1 + 16
      - pass
-     - 1.8 s, 292 MB
+     - 2.4 s, 318 MB
      - ``make gls-reset-bfec_sc_win_track``
    * - ``bfec_sc_win_dq``
      - synthesized, 100,866 cells
      - ``48fc047``
-     - 17
-     - 4 + 16
+     - 33
+     - 4 + 16, 8 + 1 + 16
      - pass
-     - 0.8 s, 229 MB
+     - 1.2 s, 257 MB
      - ``make gls-reset-bfec_sc_win_dq``
+   * - ``bfec_sc_win_drain``
+     - synthesized, 65,533 cells
+     - ``48fc047``
+     - 33
+     - 4 + 16, 8 + 1 + 16
+     - pass
+     - 0.7 s, 192 MB
+     - ``make gls-reset-bfec_sc_win_drain``
+   * -
+     - routed, 82,423 cells
+     - ``325ef47``
+     - 33
+     - 4 + 16, 8 + 1 + 16
+     - pass
+     - 0.8 s, 223 MB
+     - ``make gls-reset-routed-bfec_sc_win_drain``
+
+The cycles are the four reset cycles and 16 checked cycles of the first reset, then eight cycles of unknown inputs, the one-cycle reset and its 16 checked cycles. ``make synth-bfec_sc_win_syn`` built the syndrome store in 5 min 42 s with a peak of 4.7 GB, in the small lane with ``SYN_THREADS=4``. Its estimate missed the clock by 731 ps on a path from ``i_rd_code`` to ``o_dr_syn``, and those of the records and the tracker by 520 and 343 ps, all from an input port, which the reset check does not depend on.
+
+The commit stages fail one check. In the first cycle after the one-cycle reset, two bits of ``o_ev_refused`` are unknown, while every other check passes. The RTL gives zero in the same bench, as the window note requires from the cycle after the reset cycle, and a reset of two cycles clears the netlist as well. A two-state run of the netlist with random start states and random known inputs gave zero events in that cycle after each of 300 one-cycle resets, so we take it for pessimism of four-state simulation rather than a fault. The cone of those event flops holds stage registers that are not reset (``p2_stale_r``, ``p2_cross_code_r``, ``p2_mark_code_r``), which still hold values from before the reset in that cycle, and the netlist does not mask them by the candidate bits that the reset cleared. The case stays in the suite and is listed in ``dv/known_failures.txt``. Until it is cleared, ``make pnr-bfec_sc_win_commit`` ends on the reset check after the equivalence check.
 
 The routed schedule is the layout of ``make pnr-bfec_sc_win_sched`` from ``48fc047`` in another build, which met both corners and was proved equal to its RTL. It was checked in place with ``GLS_PNR_BUILD``. The layout folder of the drain's second attempt (``a83832a``, drain RTL as in ``325ef47`` and ``48fc047``) no longer holds ``6_final.v``, but the equivalence step's copy of it (``eq/in/net.v``) was kept. That copy was placed where ``GLS_PNR_BUILD`` expects the routed netlist and checked. The other parts have not been laid out. Every netlist here is well under a million cells and ran outside the large lane.
 
@@ -865,22 +879,25 @@ To show that each bench can fail, a copy of each synthesized netlist had one reg
      - Result
    * - ``bfec_sc_win_sched``
      - ``busy_r``, 1
-     - fail, 17 of 17 checks (busy, stripe valid and two bits of the cycle unknown)
-   * - ``bfec_sc_win_drain``
-     - one bit of ``a_r``, 1
-     - fail, 17 of 17 checks (``o_mem_rd`` and later ``o_syn_rd`` unknown)
+     - fail, 33 of 33 checks (busy, stripe valid and two bits of the cycle unknown)
+   * - ``bfec_sc_win_syn``
+     - ``hold_r``, 85
+     - fail, 33 of 33 checks
    * - ``bfec_sc_win_rec``
      - ``ev_valid_r``, 16
-     - fail, 15 of 17 checks (the three memory strobes unknown)
+     - fail, 25 of 33 checks (the three memory strobes unknown)
    * - ``bfec_sc_win_commit``
      - ``p1_feed_r``, 30
-     - fail, 2 of 17 checks (decisions and event counts unknown in the first two cycles out of reset)
+     - fail, 4 of 33 checks (decisions and event counts unknown in the first two cycles after each reset, one of them the check the netlist itself fails)
    * - ``bfec_sc_win_track``
      - ``bit_r``, 2,048
-     - fail, 17 of 17 checks (every query bit unknown)
+     - fail, 33 of 33 checks (every query bit unknown)
    * - ``bfec_sc_win_dq``
      - ``valid_r``, 128
-     - fail, 1 of 17 checks (head valids, counts and hits unknown in reset)
+     - fail, 4 of 33 checks (head valids, counts and hits unknown in the first reset and after the one-cycle reset)
+   * - ``bfec_sc_win_drain``
+     - one bit of ``a_r``, 1
+     - fail, 33 of 33 checks (``o_mem_rd`` and later ``o_syn_rd`` unknown)
 
 Noise-free case with one unit's netlist
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
