@@ -676,7 +676,7 @@ The synthesized netlists run in the simulator on the platform's cell models, wit
 Reset check
 ~~~~~~~~~~~
 
-``make gls-reset-<unit>`` holds ``i_rst_n`` low for four cycles with every other input unknown and checks the control outputs once. Reset is then released with the control inputs idle (valid and start strobes low, ready high, the configuration at its register reset values), while data inputs stay unknown, and the control outputs are checked in each of the next 16 cycles. The control inputs are then unknown for eight cycles, ``i_rst_n`` is low for a single cycle, which the interface specification makes a complete reset, and the control outputs are checked in each of the 16 cycles after it. They are not checked within that reset cycle, because a unit that takes a registered copy of the reset reaches its reset values one cycle later. A unit passes only if all 33 checks find every control output known. The benches in ``dv/gls`` share one checker (``bfec_gls_reset_check``), which drives clock and reset and checks the outputs it is given. Each bench declares only the inputs it drives idle and the control outputs it checks. Data inputs and the other outputs are left unconnected, so every data input is unknown in every cycle. ``bfec_regs`` keeps its own bench, which checks every output. ``make pnr-<unit>`` runs the same check on the routed netlist, and ``make gls-reset-routed-<unit>`` runs it alone. The checker run with no clock edge in reset fails every check on the transmit netlist, so the check can fail.
+``make gls-reset-<unit>`` holds ``i_rst_n`` low for four cycles with every other input unknown and checks the control outputs once. Reset is then released with the control inputs idle (valid and start strobes low, ready high, the configuration at its register reset values), while data inputs stay unknown, and the control outputs are checked in each of the next 16 cycles. The control inputs are then unknown for eight cycles, ``i_rst_n`` is low for a single cycle, which the interface specification makes a complete reset, and the control outputs are checked in each of the 16 cycles after it. They are not checked within that reset cycle, because a unit that takes a registered copy of the reset reaches its reset values one cycle later. A unit passes only if all 33 checks find every control output known. The benches in ``dv/gls`` share one checker (``bfec_gls_reset_check``), which drives clock and reset and checks the outputs it is given. Each bench declares only the inputs it drives idle and the control outputs it checks. Data inputs and the other outputs are left unconnected, so every data input is unknown in every cycle. ``bfec_regs`` keeps its own bench, which checks every output, after the first reset only. ``make pnr-<unit>`` runs the same check on the routed netlist, and ``make gls-reset-routed-<unit>`` runs it alone. The checker run with no clock edge in reset fails every check on the transmit netlist, so the check can fail.
 
 Before this run the handoff bench left ``i_llr_valid`` open, and the output-stage bench ``i_ram_en``. Both are now driven: the LLR valid is low once reset is released, and the RAM enable follows the reset as in ``bfec_top``.
 
@@ -739,7 +739,7 @@ Inside the window a part's inputs come from other parts, which take the same res
 
 - valid, start and strobe inputs are low, and so is the valid bit of every issue, mark, queue entry and feed,
 - the candidate bit of a feed is low as well, because the commit stages read it as control (see below),
-- the slot tables hold slots 0 to 5 in order, as after the block indices restart at 0, and the queue counts are zero,
+- the slot tables hold consecutive slots from 0, as after the block indices restart at 0, and the queue counts are zero,
 - the schedule's cycle and last stripe hold one random known value for the run, since no value is given for them out of reset,
 - the tracker's queries take a new random code in every cycle, because a stale bit read at an unknown code is unknown in RTL as well.
 
@@ -775,9 +775,9 @@ The control outputs are those that another part or the window top reads as contr
 
 Four sub-modules have no reset bench, because they have no control output to check. ``bfec_sc_win_mem`` drives only macro read data. ``bfec_ldpc_cnu``, ``bfec_ldpc_layer`` and ``bfec_ldpc_codeword`` have no reset port and only datapath outputs: no datapath register of the inner decoder is reset, and its valid and eos shift registers are in ``bfec_ldpc_dec``, whose own reset check covers them.
 
-The tracker's stale bit follows its query code within the cycle, and the records' feeds follow the schedule's cycle. Both benches therefore drive their idle inputs from the last cycle of each reset (``IDLE_IN_RESET`` of the checker), as the parts that send those inputs are in reset as well. With unknown inputs in every reset cycle, the tracker's query bits and the records' feed valid and candidate bits are unknown in reset on the netlists, and all 16 checks out of reset pass. The records' RTL keeps those bits known in reset, so there the difference is pessimism of the netlist.
+The tracker's stale bit follows its query code within the cycle, and the records' feeds follow the schedule's cycle. Both benches therefore drive their idle inputs from the last cycle of each reset (``IDLE_IN_RESET`` of the checker), as the parts that send those inputs are in reset as well. With unknown inputs in every cycle of the first reset, the tracker's query bits and the records' feed valid and candidate bits were unknown in reset on the netlists, and all 16 checks after it passed. The records' RTL keeps those bits known in reset, so there the difference is pessimism of the netlist.
 
-The commit stages take the candidate bit of a feed as control without its valid bit. With every valid bit low and the candidate bits unknown, the RTL of the commit stages gives unknown decisions in 15 of the 17 checks, and its own assertion that a commit is a candidate fails. Inside the window this holds only while the records keep the candidate bit known out of reset, which their bench checks. We left the design as it is.
+The commit stages take the candidate bit of a feed as control without its valid bit. With every valid bit low and the candidate bits unknown, the RTL of the commit stages gave unknown decisions in 15 of the 17 checks of the first reset, and its own assertion that a commit is a candidate fails. Inside the window this holds only while the records keep the candidate bit known out of reset, which their bench checks. We left the design as it is.
 
 .. list-table:: Reset check of sub-modules from unknown state
    :header-rows: 1
