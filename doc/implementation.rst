@@ -846,6 +846,14 @@ The commit stages take the candidate bit of a feed as control without its valid 
      - pass
      - 1.2 s, 257 MB
      - ``make gls-reset-bfec_sc_win_dq``
+   * -
+     - routed, 169,433 cells
+     - ``48fc047``
+     - 33
+     - 4 + 16, 8 + 1 + 16
+     - pass
+     - 1.8 s, 285 MB
+     - ``make gls-reset-routed-bfec_sc_win_dq``
    * - ``bfec_sc_win_drain``
      - synthesized, 65,533 cells
      - ``48fc047``
@@ -867,7 +875,7 @@ The cycles are the four reset cycles and 16 checked cycles of the first reset, t
 
 The commit stages fail one check. In the first cycle after the one-cycle reset, two bits of ``o_ev_refused`` are unknown, while every other check passes. The RTL gives zero in the same bench, as the window note requires from the cycle after the reset cycle, and a reset of two cycles clears the netlist as well. A two-state run of the netlist with random start states and random known inputs gave zero events in that cycle after each of 300 one-cycle resets, so we take it for pessimism of four-state simulation rather than a fault. The cone of those event flops holds stage registers that are not reset (``p2_stale_r``, ``p2_cross_code_r``, ``p2_mark_code_r``), which still hold values from before the reset in that cycle, and the netlist does not mask them by the candidate bits that the reset cleared. The case stays in the suite and is listed in ``dv/known_failures.txt``. Until it is cleared, ``make pnr-bfec_sc_win_commit`` ends on the reset check after the equivalence check.
 
-The routed schedule is the layout of ``make pnr-bfec_sc_win_sched`` from ``48fc047`` in another build, which met both corners and was proved equal to its RTL. It was checked in place with ``GLS_PNR_BUILD``. The layout folder of the drain's second attempt (``a83832a``, drain RTL as in ``325ef47`` and ``48fc047``) no longer holds ``6_final.v``, but the equivalence step's copy of it (``eq/in/net.v``) was kept. That copy was placed where ``GLS_PNR_BUILD`` expects the routed netlist and checked. The other parts have not been laid out. Every netlist here is well under a million cells and ran outside the large lane.
+The routed schedule and delta queues are layouts of ``make pnr-<module>`` from the RTL of ``48fc047`` in another build (the queues with the port budgets of ``ea392cb``), which met both corners and were proved equal to their RTL. They were checked in place with ``GLS_PNR_BUILD``. The layout folder of the drain's second attempt (``a83832a``, drain RTL as in ``325ef47`` and ``48fc047``) no longer holds ``6_final.v``, but the equivalence step's copy of it (``eq/in/net.v``) was kept. That copy was placed where ``GLS_PNR_BUILD`` expects the routed netlist and checked. The other parts have not been laid out. Every netlist here is well under a million cells and ran outside the large lane.
 
 To show that each bench can fail, a copy of each synthesized netlist had one register's reset tied off: the reset input of the gate in front of each flop of that register was tied to its inactive value. These are deliberate test bugs, and the copies are not committed.
 
@@ -1038,7 +1046,7 @@ Not run
 - Layouts at ``325ef47``. The routed ``bfec_regs`` and ``bfec_handoff`` describe ``202d781``, and their RTL has changed since for the boundary registers.
 - Equivalence of any netlist of ``make synth`` before layout. The full design is not checked for equivalence as a whole.
 - The reset check on the routed netlist of ``bfec_outer_dec``, which was not laid out again.
-- The reset check on the routed netlists of the window parts other than the schedule and the drain, which have not been laid out.
+- The reset check on the routed netlists of the window parts other than the schedule, the delta queues and the drain, which have not been laid out.
 - A reset check of ``bfec_sc_win_mem``, ``bfec_ldpc_cnu``, ``bfec_ldpc_layer`` and ``bfec_ldpc_codeword``, which have no control output.
 - A timing of the linked design with its large nets buffered. The negative paths between units above are therefore judged by where they lose their time, not by a closed figure.
 - A gate-level run of any top-level case other than the noise-free one.
