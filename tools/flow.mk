@@ -205,15 +205,21 @@ GLS_PNR_BUILD ?= $(PNR_BUILD)
 gls_unit_netlist = $(GLS_NETLIST_DIR)/$(1)/$(1).v
 gls_routed_netlist = $(GLS_PNR_BUILD)/$(1)/results/asap7/$(1)/base/6_final.v
 
-# Sub-modules with a reset bench. The block memory has no control output, and the check-node
-# unit and layer stage of the inner decoder have no reset.
-GLS_RESET_MODULES := bfec_sc_win_sched bfec_sc_win_syn bfec_sc_win_rec bfec_sc_win_commit \
+# Sub-modules with a reset bench. The block memory has no control output. The check-node unit
+# and layer stage of the inner decoder have no reset, and their bench checks instead that the
+# first word from unknown state leaves every output known.
+GLS_WINDOW_RESET_MODULES := bfec_sc_win_sched bfec_sc_win_syn bfec_sc_win_rec bfec_sc_win_commit \
   bfec_sc_win_track bfec_sc_win_dq bfec_sc_win_drain
+GLS_LDPC_FLUSH_MODULES := bfec_ldpc_cnu bfec_ldpc_layer
+GLS_RESET_MODULES := $(GLS_WINDOW_RESET_MODULES) $(GLS_LDPC_FLUSH_MODULES)
 GLS_RESET_BLOCKS := $(SYN_UNITS) $(GLS_RESET_MODULES)
 
 gls_reset_sources_bfec_regs := rtl/regs/bfec_regs_map_pkg.sv dv/gls/bfec_regs_reset_tb.sv
-$(foreach module,$(GLS_RESET_MODULES),$(eval \
+$(foreach module,$(GLS_WINDOW_RESET_MODULES),$(eval \
   gls_reset_sources_$(module) := rtl/window/bfec_sc_win_pkg.sv dv/gls/bfec_gls_reset_check.sv \
+  dv/gls/$(module)_reset_tb.sv))
+$(foreach module,$(GLS_LDPC_FLUSH_MODULES),$(eval \
+  gls_reset_sources_$(module) := rtl/ldpc/bfec_ldpc_dec_pkg.sv dv/gls/bfec_gls_flush_check.sv \
   dv/gls/$(module)_reset_tb.sv))
 gls_reset_sources = $(or $(gls_reset_sources_$(1)),dv/gls/bfec_gls_reset_check.sv dv/gls/$(1)_reset_tb.sv)
 
