@@ -773,7 +773,9 @@ The control outputs are those that another part or the window top reads as contr
      - ``o_mem_rd``, ``o_syn_rd``, ``o_drain_valid``
      - read strobes and the drain valid
 
-Four sub-modules have no reset bench, because they have no control output to check. ``bfec_sc_win_mem`` drives only macro read data. ``bfec_ldpc_cnu``, ``bfec_ldpc_layer`` and ``bfec_ldpc_codeword`` have no reset port and only datapath outputs: no datapath register of the inner decoder is reset, and its valid and eos shift registers are in ``bfec_ldpc_dec``, whose own reset check covers them.
+``bfec_sc_win_mem`` has no reset bench, because it drives only macro read data and has no control output to check.
+
+The check-node unit and the layer stage of the inner decoder have no reset port and only datapath outputs. No datapath register of the inner decoder is reset, and its valid and eos shift registers are in ``bfec_ldpc_dec``, whose own reset check covers them. The decoder takes a word in the first cycle after reset, so its datapath must not depend on the unknown state it starts in. Their bench under the same targets therefore checks that instead (``bfec_gls_flush_check``). Loads and inputs are unknown for four cycles. Then every stage loads from the cycle the first word reaches it, as behind a reset, with a new random known word every cycle, and every output bit must be known in each of the 16 cycles after the first word has passed every stage (four stages, and the message register ahead of the layer stage). ``bfec_ldpc_codeword`` (about 440,000 cells) was not synthesized in this build and has no bench.
 
 The tracker's stale bit follows its query code within the cycle, and the records' feeds follow the schedule's cycle. Both benches therefore drive their idle inputs from the last cycle of each reset (``IDLE_IN_RESET`` of the checker), as the parts that send those inputs are in reset as well. With unknown inputs in every cycle of the first reset, the tracker's query bits and the records' feed valid and candidate bits were unknown in reset on the netlists, and all 16 checks after it passed. The records' RTL keeps those bits known in reset, so there the difference is pessimism of the netlist.
 
@@ -870,14 +872,30 @@ The commit stages take the candidate bit of a feed as control without its valid 
      - pass
      - 0.8 s, 223 MB
      - ``make gls-reset-routed-bfec_sc_win_drain``
+   * - ``bfec_ldpc_cnu``
+     - synthesized, 4,522 cells
+     - ``48fc047``
+     - 16
+     - 4 + 4 + 16
+     - pass
+     - 0.4 s, 87 MB
+     - ``make gls-reset-bfec_ldpc_cnu``
+   * - ``bfec_ldpc_layer`` (``LAYER=0``)
+     - synthesized, 75,154 cells
+     - ``48fc047``
+     - 16
+     - 4 + 5 + 16
+     - pass
+     - 2.5 s, 251 MB
+     - ``make gls-reset-bfec_ldpc_layer``
 
-The cycles are the four reset cycles and 16 checked cycles of the first reset, then eight cycles of unknown inputs, the one-cycle reset and its 16 checked cycles. ``make synth-bfec_sc_win_syn`` built the syndrome store in 5 min 42 s with a peak of 4.7 GB, in the small lane with ``SYN_THREADS=4``. Its estimate missed the clock by 731 ps on a path from ``i_rd_code`` to ``o_dr_syn``, and those of the records and the tracker by 520 and 343 ps, all from an input port, which the reset check does not depend on.
+For the window parts the cycles are the four reset cycles and 16 checked cycles of the first reset, then eight cycles of unknown inputs, the one-cycle reset and its 16 checked cycles. For the decoder modules they are the unknown cycles, the fill and the checked cycles. The routed check-node unit and layer stage of ``da9d0d1`` were not kept, so their routed check has not been run. ``make synth-bfec_sc_win_syn`` built the syndrome store in 5 min 42 s with a peak of 4.7 GB, in the small lane with ``SYN_THREADS=4``. Its estimate missed the clock by 731 ps on a path from ``i_rd_code`` to ``o_dr_syn``, and those of the records and the tracker by 520 and 343 ps, all from an input port, which the reset check does not depend on.
 
 The commit stages fail one check. In the first cycle after the one-cycle reset, two bits of ``o_ev_refused`` are unknown, while every other check passes. The RTL gives zero in the same bench, as the window note requires from the cycle after the reset cycle, and a reset of two cycles clears the netlist as well. A two-state run of the netlist with random start states and random known inputs gave zero events in that cycle after each of 300 one-cycle resets, so we take it for pessimism of four-state simulation rather than a fault. Probing the netlist between the reset edge and the next one shows where it comes from. The second-stage need counts and over-limit bits (``p2_need_r``, ``p2_over_x_r``) are cleared in the netlist by a first-stage condition rather than by the reset, and that condition still comes from before the reset, so they stay unknown. So do the stage registers that are not reset (``p2_stale_r``, ``p2_cross_code_r``, ``p2_mark_code_r``), and the netlist's refusal count does not mask them by the candidate bits that the reset cleared. An ``if`` with an unknown condition takes its else branch in RTL simulation, which would hide the same unknown there. The case stays in the suite and is listed in ``dv/known_failures.txt``. Until it is cleared, ``make pnr-bfec_sc_win_commit`` ends on the reset check after the equivalence check.
 
 The routed schedule and delta queues are layouts of ``make pnr-<module>`` from the RTL of ``48fc047`` in another build (the queues with the port budgets of ``ea392cb``), which met both corners and were proved equal to their RTL. They were checked in place with ``GLS_PNR_BUILD``. The layout folder of the drain's second attempt (``a83832a``, drain RTL as in ``325ef47`` and ``48fc047``) no longer holds ``6_final.v``, but the equivalence step's copy of it (``eq/in/net.v``) was kept. That copy was placed where ``GLS_PNR_BUILD`` expects the routed netlist and checked. The other parts have not been laid out. Every netlist here is well under a million cells and ran outside the large lane.
 
-To show that each bench can fail, a copy of each synthesized netlist had one register's reset tied off: the reset input of the gate in front of each flop of that register was tied to its inactive value. These are deliberate test bugs, and the copies are not committed.
+To show that each bench can fail, a copy of each synthesized netlist had one register's reset tied off: the reset input of the gate in front of each flop of that register was tied to its inactive value. The decoder modules have no reset, so there one register was kept from loading instead. These are deliberate test bugs, and the copies are not committed.
 
 .. list-table:: Reset checks on netlist copies with one reset broken
    :header-rows: 1
@@ -906,6 +924,12 @@ To show that each bench can fail, a copy of each synthesized netlist had one reg
    * - ``bfec_sc_win_drain``
      - one bit of ``a_r``, 1
      - fail, 33 of 33 checks (``o_mem_rd`` and later ``o_syn_rd`` unknown)
+   * - ``bfec_ldpc_cnu``
+     - ``min1_r``, 5 flops whose data input was tied to their own output
+     - fail, 16 of 16 checks (118 output bits unknown)
+   * - ``bfec_ldpc_layer``
+     - ``min1_r`` of check 0, 5 flops tied the same way
+     - fail, 16 of 16 checks (119 output bits unknown)
 
 Noise-free case with one unit's netlist
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1047,6 +1071,6 @@ Not run
 - Equivalence of any netlist of ``make synth`` before layout. The full design is not checked for equivalence as a whole.
 - The reset check on the routed netlist of ``bfec_outer_dec``, which was not laid out again.
 - The reset check on the routed netlists of the window parts other than the schedule, the delta queues and the drain, which have not been laid out.
-- A reset check of ``bfec_sc_win_mem``, ``bfec_ldpc_cnu``, ``bfec_ldpc_layer`` and ``bfec_ldpc_codeword``, which have no control output.
+- A reset check of ``bfec_sc_win_mem``, which has no control output, and the known-output check of ``bfec_ldpc_codeword``, which was not synthesized. The check-node unit and layer stage ran on synthesized netlists only.
 - A timing of the linked design with its large nets buffered. The negative paths between units above are therefore judged by where they lose their time, not by a closed figure.
 - A gate-level run of any top-level case other than the noise-free one.

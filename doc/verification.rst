@@ -522,6 +522,7 @@ Gate-level checks
 Netlists run in the simulator on the platform's cell models, without timing and from unknown flops and RAM words. The checks and their results are in the implementation notes (section "Gate-level simulation"):
 
 - the reset check, with every control output known in each of 16 cycles after a reset of four cycles from unknown state and after a one-cycle reset that follows unknown inputs, on every unit, on the linked top and on each window part that has control outputs, synthesized and routed (``make gls-reset-<unit>``, ``make gls-reset-<module>``, ``make gls-reset-bfec_top``, ``make gls-reset-routed-<unit>``, ``make gls-reset-routed-<module>``),
+- for the check-node unit and layer stage of the inner decoder, which have no reset, every output known once the first word from unknown state has passed every stage (``make gls-reset-<module>``),
 - the noise-free case of this testbench with ``+known_check``, on the linked netlist (``make gls-top-noise-free``) and with the netlist of one unit or window part in the RTL top (``make gls-unit-noise-free-<unit>``).
 
 They need the netlists of a synthesis run or a layout, so ``make test`` does not run them.
