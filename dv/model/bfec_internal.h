@@ -130,7 +130,12 @@ typedef struct {
     long long replays;
     long long unreplayed;
     long long refused;
+    long long refused_oldest; /* refused decodes of set j-3 in pass j, never decoded again */
+    long long refused_idle;   /* refused with nothing queued or in flight in any bank they touch */
+    long long unrefused;      /* candidates the rule refuses, committed with the rule off */
     long long overflow; /* queue entries past the depth of four: a rule violation */
+    long long dropped;  /* deltas lost past the model's spare queue room */
+    long long queue_peak;
     long long stale_unexpected; /* stale decodes outside the second half */
 } bfec_window_count_t;
 
@@ -147,6 +152,7 @@ typedef struct {
     long syn_index[WIN_SLOTS];
     long newest;
     int exact;
+    int refusal_off; /* commit refused candidates and let queues grow past four */
     bfec_window_count_t count;
     bfec_drain_fn drain;
     void *drain_ctx;
@@ -207,6 +213,7 @@ bfec_rx_t *bfec_rx_new(const bfec_rx_cfg_t *cfg);
 void bfec_rx_init(bfec_rx_t *rx, const bfec_rx_cfg_t *cfg);
 void bfec_rx_free(bfec_rx_t *rx);
 void bfec_rx_set_exact(bfec_rx_t *rx, int exact);
+void bfec_rx_set_refusal(bfec_rx_t *rx, int enable);
 long long bfec_rx_get_counter(const bfec_rx_t *rx, int id);
 void bfec_rx_decode_frame(bfec_rx_t *rx, const signed char *llr, int sos, bfec_soft_frame_t *f);
 void bfec_rx_soft_frame(bfec_rx_t *rx, const bfec_soft_frame_t *frame);

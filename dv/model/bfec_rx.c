@@ -26,6 +26,7 @@ typedef struct {
 struct bfec_rx {
     bfec_rx_cfg_t cfg;
     int exact;  /* cycle-exact window schedule */
+    int refusal_off;
     long long count[BFEC_RX_COUNTERS];
 
     /* framer */
@@ -93,6 +94,7 @@ void bfec_rx_init(bfec_rx_t *rx, const bfec_rx_cfg_t *cfg)
     bfec_soft_frame_t *soft0 = rx->soft[0];
     bfec_soft_frame_t *soft1 = rx->soft[1];
     int exact = rx->exact;
+    int refusal_off = rx->refusal_off;
 
     out_clear(rx);
     memset(rx, 0, sizeof(*rx));
@@ -103,8 +105,10 @@ void bfec_rx_init(bfec_rx_t *rx, const bfec_rx_cfg_t *cfg)
     rx->cfg = *cfg;
     rx->prev_corr_index = -100;
     rx->exact = exact;
+    rx->refusal_off = refusal_off;
     bfec_window_init(rx->win, rx_drain, rx);
     rx->win->exact = exact;
+    rx->win->refusal_off = refusal_off;
 }
 
 bfec_rx_t *bfec_rx_new(const bfec_rx_cfg_t *cfg)
@@ -133,6 +137,13 @@ void bfec_rx_set_exact(bfec_rx_t *rx, int exact)
 {
     rx->exact = exact;
     rx->win->exact = exact;
+}
+
+/* Off is a measurement aid only. The design always applies the rule. */
+void bfec_rx_set_refusal(bfec_rx_t *rx, int enable)
+{
+    rx->refusal_off = !enable;
+    rx->win->refusal_off = !enable;
 }
 
 long long bfec_rx_get_counter(const bfec_rx_t *rx, int id)

@@ -209,6 +209,7 @@ static void decide(int tau)
     const int *cycle = ps.by_cycle[tau];  /* filled by issue() in decoder order */
     int order[10];
     int refused[10];
+    int idle[10];
     int room[BANKS];
     int own[BANKS];
     int cross[BANKS];
@@ -232,6 +233,7 @@ static void decide(int tau)
     for (int i = 0; i < count; i++) {
         const decode_t *d = &ps.decodes[cycle[i]];
         refused[i] = 0;
+        idle[i] = 1;
         if (!is_candidate(d))
             continue;
         int banks[4];
@@ -248,6 +250,7 @@ static void decide(int tau)
         for (int n = 0; n <= d->count; n++) {
             int b = banks[n];
             refused[i] |= own[b] + cross[b] > room[b] || cross[b] > MAX_CROSS_TARGETS;
+            idle[i] &= room[b] == QUEUE_DEPTH;
         }
     }
 
@@ -282,8 +285,12 @@ static void decide(int tau)
         }
         if (!is_candidate(d))
             continue;
-        if (refused[order[i]]) {
+        if (refused[order[i]] && win->refusal_off) {
+            win->count.unrefused++;
+        } else if (refused[order[i]]) {
             win->count.refused++;
+            win->count.refused_oldest += d->set == ps.pass - 3;
+            win->count.refused_idle += idle[order[i]];
             continue;
         }
 
@@ -380,11 +387,15 @@ static void end_of_cycle(int tau)
             }
         if (merged)
             continue;
-        if (q->count == QUEUE_DEPTH + QUEUE_ROOM)
+        if (q->count == QUEUE_DEPTH + QUEUE_ROOM) {
+            win->count.dropped++;
             continue;
+        }
         if (q->count == QUEUE_DEPTH)
             win->count.overflow++;
         entry_t *e = &q->entry[q->count++];
+        if (q->count > win->count.queue_peak)
+            win->count.queue_peak = q->count;
         e->set = x->set;
         e->code = x->code;
         e->value = x->value;

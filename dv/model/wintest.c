@@ -182,6 +182,38 @@ static void test_ordered_refusal(void)
     CHECK(residual == 0 && win.count.flips == errors, "ordered refusal: %ld wrong bits left, %lld flips",
           residual, win.count.flips);
     CHECK(win.count.refused == 5, "%lld refused over the whole run, expected 5", win.count.refused);
+    CHECK(win.count.refused_idle == 2 && win.count.refused_oldest == 0,
+          "%lld refused with idle banks, expected 2 (rows 203, 204), %lld of the oldest set, expected 0",
+          win.count.refused_idle, win.count.refused_oldest);
+
+    /* Same errors with the rule off: all twelve commit in pass 6 and bank 7 goes past four. The
+     * room then counts the extra inputs, so the rule would refuse rows 203 and 204, then every row
+     * from decision 62 on: 2 + 3 + 2 + 2. */
+    drained = 0;
+    residual = 0;
+    bfec_window_init(&win, on_drain, NULL);
+    win.exact = 1;
+    win.refusal_off = 1;
+    for (int b = 0; b < 6; b++)
+        push(b, 0);
+    memcpy(hard, sent[6], BFEC_BLOCK_BITS);
+    for (int e = 0; e < errors; e++)
+        hard[BFEC_COLS * error[e][0] + error[e][1]] ^= 1;
+    bfec_window_push(&win, hard, rel, 0, &info);
+    printf("refusal off, pass 6: flips %lld, refused %lld, unrefused %lld, queue peak %lld\n",
+           win.count.flips, win.count.refused, win.count.unrefused, win.count.queue_peak);
+    CHECK(win.count.refused == 0 && win.count.unrefused == 9,
+          "rule off, pass 6: %lld refused, %lld unrefused, expected 0 and 9", win.count.refused,
+          win.count.unrefused);
+    CHECK(win.count.flips == errors && win.count.queue_peak > 4 && win.count.dropped == 0,
+          "rule off, pass 6: %lld flips, queue peak %lld, %lld dropped", win.count.flips,
+          win.count.queue_peak, win.count.dropped);
+    CHECK(bfec_window_check(&win) == 0, "rule off: pass 6 left the store inconsistent");
+    for (int b = 7; b < BLOCKS; b++)
+        push(b, 0);
+    bfec_window_flush(&win);
+    CHECK(residual == 0 && win.count.flips == errors, "rule off: %ld wrong bits left, %lld flips",
+          residual, win.count.flips);
 }
 
 int main(void)
