@@ -28,6 +28,9 @@ $(MODEL_BUILD)/bfec_bursttest: $(MODEL_DIR)/bursttest.c $(MODEL_DIR)/bfec_check.
 $(MODEL_BUILD)/bfec_perf: $(MODEL_DIR)/perf.c $(MODEL_SO)
 	gcc $(MODEL_CFLAGS) -o $@ $< $(MODEL_LINK)
 
+$(MODEL_BUILD)/bfec_refusals: $(MODEL_DIR)/refusals.c $(MODEL_SO)
+	gcc $(MODEL_CFLAGS) -o $@ $< $(MODEL_LINK)
+
 MODEL_VENV := $(MODEL_BUILD)/venv
 MODEL_PYTHON := $(MODEL_VENV)/bin/python
 
@@ -37,7 +40,7 @@ $(MODEL_VENV)/installed: $(MODEL_DIR)/requirements.txt
 	$(MODEL_PYTHON) -m pip install -q -r $<
 	touch $@
 
-.PHONY: model perf test-model-selftest test-model-rx test-model-window test-model-burst test-model-galois test-model-galois-staircase \
+.PHONY: model perf perf-refusals test-model-selftest test-model-rx test-model-window test-model-burst test-model-galois test-model-galois-staircase \
   test-model-galois-outer test-model-perf-short test-model-perf-burst
 model: $(MODEL_SO)
 
@@ -84,3 +87,12 @@ perf: $(MODEL_BUILD)/bfec_perf
 	set -o pipefail; $(MODEL_BUILD)/bfec_perf -j $(MODEL_JOBS) -e $(PERF_SNR) | tee $(MODEL_BUILD)/perf-waterfall.txt
 	set -o pipefail; $(MODEL_BUILD)/bfec_perf -j $(MODEL_JOBS) -c 0 1e-2 | tee $(MODEL_BUILD)/perf-1e2.txt
 	set -o pipefail; $(MODEL_BUILD)/bfec_perf -j $(MODEL_JOBS) -i -c 0 5e-3 1e-2 | tee $(MODEL_BUILD)/perf-impaired.txt
+
+# REFUSALS: the same AWGN frames through the window with and without the refusal rule, outside the
+# regular suite. The job count sets the streams and seeds, so figures are quoted with MODEL_JOBS=2.
+REFUSAL_FRAMES ?= 7000
+REFUSAL_POINTS := 1e-2 5e-3 1.4e-2
+
+perf-refusals: $(MODEL_BUILD)/bfec_refusals
+	set -o pipefail; $(MODEL_BUILD)/bfec_refusals -j $(MODEL_JOBS) -n $(REFUSAL_FRAMES) $(REFUSAL_POINTS) \
+	  | tee $(MODEL_BUILD)/perf-refusals.txt
