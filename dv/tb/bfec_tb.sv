@@ -107,6 +107,7 @@ module bfec_tb;
   bit watchdog_fired = 0;
   int unsigned reset_left = 0;  // reset cycles still to drive
   longint reset_release_cycle = -1;  // first cycle after the last reset
+  int unsigned reset_gap_left = 0;  // idle cycles still due after a receive reset
   bit feed_model = 1;  // the words driven reach the design's receive path
   bit discard_done;
   bit tx_idle_error = 0;
@@ -139,7 +140,10 @@ module bfec_tb;
 
     in_reset = reset_left > 0;
     if (in_reset) reset_left--;
-    if (!in_reset && !rst_n) reset_release_cycle = cycle + 1;
+    if (!in_reset && !rst_n) begin
+      reset_release_cycle = cycle + 1;
+      reset_gap_left = (cfg != null) ? cfg.reset_gap : 0;
+    end
     rst_n <= !in_reset;
 
     // transmit path, and in loopback the line words it sends
@@ -164,7 +168,12 @@ module bfec_tb;
     end
 
     if (running && !in_reset) begin
-      if (!driver.waiting() && !driver.paused() && driver.valid_next()) begin
+      if (reset_gap_left > 0) begin
+        reset_gap_left--;
+        llr_valid <= 1'b0;
+        llr_word  <= decoy_word();
+        driver.gaps++;
+      end else if (!driver.waiting() && !driver.paused() && driver.valid_next()) begin
         driver.next_word(word, ended, aligned);
         if (feed_model) board.model.push(word);
         if (feed_model && track_corrections) board.model.note_corrections();
@@ -178,6 +187,7 @@ module bfec_tb;
         last_decoy_cycle = cycle + 1;
       end else begin
         llr_valid <= 1'b0;
+        if (cfg.gap_garbage) llr_word <= driver.garbage_word();
         driver.gaps++;
       end
       rx_tready <= sink.ready_next(cycle + 1);
@@ -298,6 +308,7 @@ module bfec_tb;
       end
       APB_RX_ON: begin
         rx_on_cycle = req.access_cycle + 1;
+        reset_gap_left = cfg.reset_gap;
         sink.receive_on();
         board.restart_model();
         feed_model = 1;
@@ -622,22 +633,7 @@ module bfec_tb;
       start_pass(counters_awgn_config(first, run == 1));
       if ($test$plusargs("trace_window")) trace_window();
       run_to_end();
-      read_counters(counts);
-      expect_counter(counts, REG_CNT_INNER_CORR, bfec_rx_counter(MODEL_INNER_CORR), "the model");
-      expect_counter(counts, REG_CNT_SC_FLIPS, bfec_rx_counter(MODEL_SC_FLIPS), "the model");
-      expect_counter(counts, REG_CNT_OUTER_CORR, bfec_rx_counter(MODEL_OUTER_CORR), "the model");
-      expect_counter(counts, REG_CNT_VETO, bfec_rx_counter(MODEL_VETOES), "the model");
-      expect_counter(counts, REG_CNT_REFUSED, bfec_rx_counter(MODEL_REFUSED), "the model");
-      expect_counter(counts, REG_CNT_STALE, bfec_rx_counter(MODEL_STALE), "the model");
-      expect_counter(counts, REG_CNT_UNREPLAYED, bfec_rx_counter(MODEL_UNREPLAYED), "the model");
-      expect_counter(counts, REG_CNT_CHK_FAIL, bfec_rx_counter(MODEL_CONSISTENCY_FAIL),
-                     "the model");
-      expect_counter(counts, REG_CNT_FRAME_UNCORR, sink.user_beats, "the AXI port");
-      expect_counter(counts, REG_CNT_FRAME_OUT, sink.last_beats, "the AXI port");
-      expect_counter(counts, REG_CNT_FRAME_DROP, board.drops, "the AXI port");
-      expect_counter(counts, REG_CNT_LOCK, bfec_rx_counter(MODEL_LOCKS), "the model");
-      expect_counter(counts, REG_CNT_LOSS, bfec_rx_counter(MODEL_LOSSES), "the model");
-      expect_counter(counts, REG_CNT_SLIP, bfec_rx_counter(MODEL_SLIPS), "the model");
+      model_counters(counts);
       check(counts[0] > 0, "counters: the AWGN run made no inner correction");
       $display("%s: counters %p", cfg.name, counts);
       if (run == 0) no_gap_counts = counts;
@@ -653,6 +649,40 @@ module bfec_tb;
               ));
       end_pass();
     end
+  endtask
+
+  // Receive counters once the output is idle, each equal to the model's receiver or to what
+  // the AXI port carried.
+  task automatic model_counters(output logic [31:0] counts[CNT_COUNT]);
+    read_counters(counts);
+    expect_counter(counts, REG_CNT_INNER_CORR, bfec_rx_counter(MODEL_INNER_CORR), "the model");
+    expect_counter(counts, REG_CNT_SC_FLIPS, bfec_rx_counter(MODEL_SC_FLIPS), "the model");
+    expect_counter(counts, REG_CNT_OUTER_CORR, bfec_rx_counter(MODEL_OUTER_CORR), "the model");
+    expect_counter(counts, REG_CNT_VETO, bfec_rx_counter(MODEL_VETOES), "the model");
+    expect_counter(counts, REG_CNT_REFUSED, bfec_rx_counter(MODEL_REFUSED), "the model");
+    expect_counter(counts, REG_CNT_STALE, bfec_rx_counter(MODEL_STALE), "the model");
+    expect_counter(counts, REG_CNT_UNREPLAYED, bfec_rx_counter(MODEL_UNREPLAYED), "the model");
+    expect_counter(counts, REG_CNT_CHK_FAIL, bfec_rx_counter(MODEL_CONSISTENCY_FAIL),
+                   "the model");
+    expect_counter(counts, REG_CNT_FRAME_UNCORR, sink.user_beats, "the AXI port");
+    expect_counter(counts, REG_CNT_FRAME_OUT, sink.last_beats, "the AXI port");
+    expect_counter(counts, REG_CNT_FRAME_DROP, board.drops, "the AXI port");
+    expect_counter(counts, REG_CNT_LOCK, bfec_rx_counter(MODEL_LOCKS), "the model");
+    expect_counter(counts, REG_CNT_LOSS, bfec_rx_counter(MODEL_LOSSES), "the model");
+    expect_counter(counts, REG_CNT_SLIP, bfec_rx_counter(MODEL_SLIPS), "the model");
+  endtask
+
+  // Idle cycles that carry garbage. Besides the frames, every correction and framer counter
+  // must equal the model's, because the codes would hide a few garbage LLRs taken as data.
+  task automatic test_garbage_gaps(tb_cfg first);
+    logic [31:0] counts[CNT_COUNT];
+    start_pass(first);
+    run_to_end();
+    model_counters(counts);
+    check(counts[0] > 0, $sformatf("%s: the run made no inner correction", cfg.name));
+    check(driver.gaps > 0, $sformatf("%s: no idle cycle was driven", cfg.name));
+    $display("%s: counters %p", cfg.name, counts);
+    end_pass();
   endtask
 
   // Debug: window counters of the design and the model after the pass of every block. The
@@ -1004,12 +1034,12 @@ module bfec_tb;
     relock = -1;
     for (int unsigned k = frame; k < source.frames.size() && relock < 0; k++)
     if (source.frames[k].released) relock = int'(k);
-    check(source.frames[frame].aw_cycle == first_cycle, $sformatf(
+    check(source.frames[frame].aw_cycle == first_cycle + cfg.reset_gap, $sformatf(
           "the alignment word of frame %0d went in in cycle %0d, %s in cycle %0d",
           frame,
           source.frames[frame].aw_cycle,
           after,
-          first_cycle
+          first_cycle + cfg.reset_gap
           ));
     check(last_decoy_cycle == first_cycle - 1, $sformatf(
           "the last decoy word went in in cycle %0d, %s in cycle %0d",
@@ -1356,7 +1386,9 @@ module bfec_tb;
       "loopback", "loopback-awgn", "tx-align-like": test_loopback(first);
       "tx-restart", "tx-cut": test_tx_restart(first);
       "tx-counters": test_tx_counters(first);
-      "reset-one-cycle": test_reset_midtraffic(first);
+      "reset-one-cycle", "reset-gap": test_reset_midtraffic(first);
+      "rx-enable-gap": test_rx_disable(first, 0);
+      "gaps-one-cycle", "gaps-edges", "gaps-edges-split": test_garbage_gaps(first);
       "ber-step": test_ber_step(first);
       "tx-reset": test_tx_reset(first);
       "x-start": begin

@@ -421,7 +421,8 @@ package bfec_tb_pkg;
     GAP_NONE,
     GAP_RANDOM,  // each cycle valid with probability permille
     GAP_DUTY,    // fixed duty, evenly spread
-    GAP_BURSTY   // runs of valid words and runs of gaps, random lengths
+    GAP_BURSTY,  // runs of valid words and runs of gaps, random lengths
+    GAP_EDGES    // 100 to 400 idle cycles before each of the five words around a frame boundary
   } gap_e;
 
   typedef enum {
@@ -508,6 +509,8 @@ package bfec_tb_pkg;
     bit decoys;  // words driven while the receive path is in reset carry an alignment word
     int unsigned tx_beats[int unsigned];  // packet length of a frame sent short or long
     int unsigned reset_cycles;  // length of a reset in mid-traffic
+    bit gap_garbage;  // gap cycles carry random words and decoys instead of the last word
+    int unsigned reset_gap;  // idle cycles after a receive reset before the first word
 
     function new(string name);
       this.name = name;
@@ -539,6 +542,8 @@ package bfec_tb_pkg;
       tx_cut = 0;
       decoys = 0;
       reset_cycles = 8;
+      gap_garbage = 0;
+      reset_gap = 0;
     endfunction
 
     function void add(imp_e kind, int unsigned frame, longint unsigned pos, longint unsigned count,
@@ -967,11 +972,17 @@ package bfec_tb_pkg;
     longint unsigned words;
     longint unsigned gaps;
     longint pause_at;  // no word from this one on until released
+    tb_rand junk;
+    int unsigned edge_left;  // idle cycles still to go before the next word
+    longint edge_word;  // word whose gap has been placed
 
     function new(tb_cfg cfg, tb_source source);
       this.cfg = cfg;
       this.source = source;
       rng = new(cfg.seed + 17);
+      junk = new(cfg.seed + 59);
+      edge_left = 0;
+      edge_word = -1;
       current = source.can_build() ? source.build() : null;
       pos = cfg.start_pos;
       duty_acc = 0;
@@ -1021,8 +1032,57 @@ package bfec_tb_pkg;
           run_left--;
           return run_valid;
         end
+        GAP_EDGES: begin
+          if (edge_left > 0) begin
+            edge_left--;
+            return 0;
+          end
+          if (current != null && edge_word != longint'(words) && near_boundary()) begin
+            edge_word = longint'(words);
+            edge_left = rng.range(100, 400) - 1;
+            return 0;
+          end
+          return 1;
+        end
         default: return 1;
       endcase
+    endfunction
+
+    // The next word is one of the last two words before the word that holds a frame's first
+    // LLR, that word, or one of the two after it. With the stream starting at lane 1025 or
+    // later of a frame boundary, the alignment word is split over that word and the next one.
+    function bit near_boundary();
+      int unsigned word;
+      int unsigned boundary;
+      int unsigned distance;
+      word = pos / LANES;
+      boundary = (pos % LANES == 0) ? 0 : FRAME_CYCLES - 1;
+      distance = (word + FRAME_CYCLES - boundary) % FRAME_CYCLES;
+      return distance <= 2 || distance >= FRAME_CYCLES - 2;
+    endfunction
+
+    // Bus contents of an idle cycle: random LLRs, or a decoy that holds the alignment word,
+    // followed by header zero bits, at the lane of the stream's own boundary or at a random
+    // lane, in either polarity.
+    function llr_word_t garbage_word();
+      llr_word_t word;
+      longint unsigned bits;
+      int unsigned kind;
+      int unsigned lane;
+      bit inverted;
+      for (int unsigned l = 0; l < LANES; l++) begin
+        if (l % 12 == 0) bits = junk.next();
+        word[l] = llr_t'(bits[4:0]);
+        bits = bits >> 5;
+      end
+      kind = junk.below(4);
+      if (kind < 2) return word;
+      lane = (kind == 2) ? (LANES - pos % LANES) % LANES : junk.below(LANES - 288);
+      inverted = junk.below(2) == 1;
+      for (int unsigned i = 0; i < 288 && lane + i < LANES; i++)
+      if ((i < AW_W && ALIGN_WORD[i]) != inverted) word[lane+i] = llr_t'(-LLR_CLEAN);
+      else word[lane+i] = llr_t'(LLR_CLEAN);
+      return word;
     endfunction
 
     // Next input word. ended is the index of the frame whose last LLR it carries, or -1, and

@@ -105,6 +105,39 @@ package bfec_tb_tests_pkg;
         cfg.flags_allowed = 1;
         cfg.check_latency = 1;
       end
+      "gaps-one-cycle": begin
+        // exactly one idle cycle between any two words, garbage on the bus in it
+        cfg.seed = 117;
+        cfg.frames = 10;
+        cfg.pre_ber = 5.0e-3;
+        cfg.gap = GAP_DUTY;
+        cfg.gap_permille = 500;
+        cfg.gap_garbage = 1;
+        cfg.quiet = 1500;
+      end
+      "gaps-edges": begin
+        // 100 to 400 idle cycles before the last two words of every frame, the word holding
+        // the alignment word and the two after it, garbage on the bus throughout
+        cfg.seed = 118;
+        cfg.frames = 10;
+        cfg.pre_ber = 5.0e-3;
+        cfg.gap = GAP_EDGES;
+        cfg.gap_garbage = 1;
+        cfg.quiet = 1500;
+        cfg.start_pos = 37 * LANES + 500;
+        cfg.watchdog = 20000;
+      end
+      "gaps-edges-split": begin
+        // as gaps-edges with the alignment word at lane 1100, split over two words
+        cfg.seed = 119;
+        cfg.frames = 10;
+        cfg.pre_ber = 5.0e-3;
+        cfg.gap = GAP_EDGES;
+        cfg.gap_garbage = 1;
+        cfg.quiet = 1500;
+        cfg.start_pos = 37 * LANES + 52;
+        cfg.watchdog = 20000;
+      end
       "gap-invariance": begin
         // Run twice from reset, the second time with bursty gaps; see the testbench.
         cfg.seed = 116;
@@ -274,6 +307,23 @@ package bfec_tb_tests_pkg;
         cfg.frames = 12;
         cfg.reset_cycles = 1;
       end
+      "reset-gap": begin
+        // as reset-one-cycle, with the first cycle after each reset idle and a decoy on the bus
+        cfg.seed = 160;
+        cfg.frames = 12;
+        cfg.reset_cycles = 1;
+        cfg.reset_gap = 1;
+      end
+      "rx-enable-gap": begin
+        // as rx-disable, with the first cycle of RX_EN set idle and a decoy on the bus
+        cfg.seed = 161;
+        cfg.frames = 18;
+        cfg.ready = READY_ONE_IN_EIGHT;
+        cfg.rx_off_frame = 10;
+        cfg.rx_on_frame = 12;
+        cfg.reset_gap = 1;
+        cfg.start_pos = 5 * LANES + 700;
+      end
       "irq-loss": begin
         cfg.seed   = 155;
         cfg.frames = 14;
@@ -357,7 +407,8 @@ package bfec_tb_tests_pkg;
     endcase
 
     // The receive reset cases drive decoy words in the cycles whose word must be dropped.
-    cfg.decoys = name inside {"rx-disable", "reset-midtraffic", "reset-one-cycle"};
+    cfg.decoys = name inside {"rx-disable", "reset-midtraffic", "reset-one-cycle", "reset-gap",
+                              "rx-enable-gap"};
 
     // The stream starts at a seeded lane and word unless the test placed it. In loopback it
     // starts on a word boundary, where the transmit path begins.
@@ -393,6 +444,7 @@ package bfec_tb_tests_pkg;
     cfg.start_set = 1;
     cfg.decoys = first.decoys;
     cfg.reset_cycles = first.reset_cycles;
+    cfg.reset_gap = first.reset_gap;
     return cfg;
   endfunction
 
