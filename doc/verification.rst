@@ -31,6 +31,10 @@ The line driver sends LLR ``1152t`` to ``1152t+1151`` of the stream as input wor
      - a fixed fraction spread evenly (an accumulator), for example 93.7% and 87.4%
    * - bursty
      - runs of 1 to 40 valid words separated by runs of 1 to 6 idle cycles
+   * - edges
+     - 100 to 400 idle cycles before each of five words of every frame: the last two words before the word that holds the frame's first LLR, that word, and the two after it
+
+In an idle cycle the bus keeps the last word driven, unless the test asks for garbage. Then every idle cycle carries a new word, half of them random LLRs and half decoys that hold the alignment word and clean header zero bits after it, in either polarity, at the lane of the stream's own frame boundary or at a random lane. A design that took such a word, or that paired a valid word with the bus contents of the cycle before it instead of the last valid word, would lose lock or corrupt data, while a bus that keeps the last word hides the second fault.
 
 Channel-impairment injector
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -111,7 +115,7 @@ Reset is driven by the per-cycle process, and every case drives its first LLR wo
 
 Clearing ``RX_EN`` is a ``CTRL`` write whose completion the master passes to the stimulus in its access phase. From the cycle in which the new value applies, the sink accepts only the beat that was already offered and one closing beat (``tlast`` and ``tuser`` set, ``tkeep`` all ones, zero data), words are no longer given to the model, and frames still in the receive path are marked lost. Setting ``RX_EN`` again is timed so that the word in the first cycle it applies carries the start of a frame. A new model instance takes the words from there on, and the framer walk restarts the hunt at that frame.
 
-The reset cases (``rx-disable``, ``reset-midtraffic`` and ``reset-one-cycle``) drive decoy words in the cycles whose word the port must drop: every cycle with ``i_rst_n`` low, and the cycles before ``RX_EN`` applies again, the access phase of its write included. A decoy is valid and holds the alignment word at lane 0 on a noise-free zero background. A decoy that the design took would start a hunt ahead of the real stream, miss 256 words later and delay the lock by one frame. The case therefore checks the lock frame against the word of the first cycle after the reset, which must be taken, and checks that the last decoy went in the cycle before.
+The reset cases (``rx-disable``, ``reset-midtraffic`` and ``reset-one-cycle``) drive decoy words in the cycles whose word the port must drop: every cycle with ``i_rst_n`` low, and the cycles before ``RX_EN`` applies again, the access phase of its write included. A decoy is valid and holds the alignment word at lane 0 on a noise-free zero background. A decoy that the design took would start a hunt ahead of the real stream, miss 256 words later and delay the lock by one frame. The case therefore checks the lock frame against the word of the first cycle after the reset, which must be taken, and checks that the last decoy went in the cycle before. A case can also leave the first cycle after a reset, or the first cycle in which ``RX_EN`` applies again, idle, with ``i_llr_valid`` low and a decoy on the bus (``reset-gap``, ``rx-enable-gap``). The alignment word then goes in one cycle later, and the lock frame is checked against that cycle.
 
 In the transmit cases ``o_tx_tready`` and ``o_line_valid`` must be low in every cycle unless ``TX_EN`` was set in that cycle and in the one before, so they can rise two cycles after the access phase of the write that sets it at the earliest.
 
@@ -171,6 +175,15 @@ Each case is a make target ``test-top-<case>``. The long throughput runs use ``T
    * - ``gap-invariance``
      - 10 frames at AWGN 1e-2, run twice from reset, without gaps and with bursty gaps
      - both runs give the same output frames and flags
+   * - ``gaps-one-cycle``
+     - 10 frames, AWGN 5e-3, valid every second cycle (duty 50%), garbage in every idle cycle
+     - every frame correct, and every correction, lock, loss and slip counter equal to the model's
+   * - ``gaps-edges``
+     - 10 frames, AWGN 5e-3, edge gaps with garbage, frame boundary at lane 652
+     - as ``gaps-one-cycle``
+   * - ``gaps-edges-split``
+     - as ``gaps-edges`` with the frame boundary at lane 1100, so that a gap separates the two words of the alignment word
+     - as ``gaps-one-cycle``
    * - ``slip``
      - a slip and slip-back two codewords apart inside frame 5, a slip late in frame 8 with its slip-back late in frame 9 (across an alignment word), an 80-word slip inside frame 12
      - the first two frames recovered, no unflagged frame wrong
@@ -225,6 +238,12 @@ Each case is a make target ``test-top-<case>``. The long throughput runs use ``T
    * - ``reset-one-cycle``
      - as ``reset-midtraffic`` with ``i_rst_n`` low for a single cycle
      - as ``reset-midtraffic``
+   * - ``reset-gap``
+     - as ``reset-one-cycle``, with the first cycle after the power-up reset and after the reset in mid-traffic idle and a decoy on the bus
+     - as ``reset-midtraffic``, with the alignment word of frame 0 in the second cycle after reset
+   * - ``rx-enable-gap``
+     - as ``rx-disable``, with the first cycle of ``RX_EN`` set again idle and a decoy on the bus, frame boundary at lane 452
+     - as ``rx-disable``, with the alignment word of frame 12 in the second cycle of ``RX_EN`` set
    * - ``irq-loss``
      - 14 frames, loss of signal over exactly frames 5 to 8, ``IRQ_ENABLE.LOSS`` set
      - ``o_irq`` low until the missed alignment word of frame 8 and high within 64 cycles of it, then cleared in the cycle after a write of 1 with the byte strobe and not by other writes. Relock on frame 10 sets ``LOCK``, which raises ``o_irq`` only once enabled. At every ``IRQ_STATUS`` read ``o_irq`` equals the enabled status bits
@@ -255,6 +274,11 @@ Each case is a make target ``test-top-<case>``. The long throughput runs use ``T
    * - ``x-start``
      - 6 frames, every flop and RAM word of the design starting unknown
      - a control output unknown before the first clock edge, which shows the four-state start, and ``o_rx_tvalid``, ``o_rx_tlast``, ``o_rx_tuser``, ``o_tx_tready``, ``o_line_valid``, ``PREADY``, ``PSLVERR`` and ``o_irq`` known in every cycle after reset, every frame from lock on correct
+
+The gap cases that came before ``gaps-one-cycle`` keep the last word on the bus during a gap, so an input register that loads every cycle reloads that word there and a fault in what reads it stays hidden. We checked the new cases against two such faults on copies of the testbench and model, never on the design:
+
+- the framer pairs each valid word with the bus contents of the cycle before it instead of the last valid word (the model's framer changed so): ``gaps-one-cycle``, ``gaps-edges`` and ``gaps-edges-split`` fail, while ``gaps-random``, ``gap-invariance`` and ``duty-874`` pass,
+- ``i_llr_valid`` is taken as set in the first cycle after a receive reset (forced at the port): ``reset-gap`` and ``rx-enable-gap`` fail with the lock one frame late, while ``reset-one-cycle`` and ``rx-disable`` pass.
 
 The design-review findings are covered as follows: 1 by ``full-rate``, ``bp-full`` and ``bp-937``, 2 by ``los-midframe`` and ``outer-burst``, 3 by ``circulant-bursts``, 4 by ``align-like`` and ``tx-align-like``, 5 by ``pass-budget``, 6 by ``los-relock``, 7 by the latency check of ``full-rate``, 8 by ``tx-restart`` and ``tx-cut``, 11 by ``crossing-decodes`` and 12 by ``gap-invariance`` and the AWGN runs of ``counters``.
 
@@ -507,6 +531,8 @@ The last full run is the test step of ``.ci/run`` (``make -j8 test``) on an eigh
      - fail
      - 56
      - failed in this run, one word of the next frame counted in the closing window (below); passes since the fix
+
+The five gap cases added after that run (``gaps-one-cycle``, ``gaps-edges``, ``gaps-edges-split``, ``reset-gap``, ``rx-enable-gap``) passed on the design of commit ``48fc047`` in 48 to 119 s each, and ``counters``, ``gap-invariance``, ``gaps-random``, ``duty-874``, ``reset-one-cycle``, ``reset-midtraffic``, ``rx-disable`` and ``noise-free`` passed again with the changed testbench.
 
 With ``make -k -j3 test-top-full-rate test-top-bp-full test-top-bp-937 TOP_LONG_FRAMES=110`` on the same design with the correction-count fix, ``full-rate`` released 108 frames, all correct, each with a latency of 1,647 cycles, ``bp-937`` released 108 frames with no loss, and ``bp-full`` released 101 frames and dropped 7 whole frames, the first at frame 16. Each took about 65 s.
 
