@@ -61,7 +61,7 @@ The window has two schedules:
 - cycle-exact (the default): the issue order, decoder latency, commit decisions, stale rule, delta queues with their merge and refusal rules, replays of the retiring set and absent passes of the "Staircase window" note, cycle by cycle within each pass,
 - idealized: the valid sets of the pass in parity halves, every decode committed at once.
 
-The model applies bit flips at the commit decision, and reads syndromes through the store and its queues exactly as that note describes them. Overflowing a queue past four entries would break the refusal rule, and it is counted (``BFEC_CNT_QUEUE_OVERFLOW``), never hidden.
+The model applies bit flips at the commit decision, and reads syndromes through the store and its queues exactly as that note describes them. Overflowing a queue past four entries would break the refusal rule, and it is counted (``BFEC_CNT_QUEUE_OVERFLOW``), never hidden. For measurement only, ``bfec_rx_set_refusal`` can turn the refusal rule off (it is on by default, as in the design). Every candidate then commits, queues may grow to 20 entries, and the window counts the candidates that the rule would have refused, the entries past four and any delta that found no room. Nothing else in the pass changes, although longer queues write their deltas later, which can change later stale decisions.
 
 The refusal rule is modelled as the note gives it:
 
@@ -92,7 +92,7 @@ Checks
    * - ``test-model-rx``
      - receiver on clean streams at lane offsets 0 and 517, AWGN at 5e-3 and 1e-2, a slip inside a frame, a slip across an alignment word, bursts over whole codewords across rows, six frames of loss of signal and the relock
    * - ``test-model-window``
-     - the window alone on blocks with random errors near its threshold, both schedules: after every pass each stored syndrome equals the syndrome of the stored bits, and no delta queue overflows; the shared bit of two decodes committed in one cycle at the half boundary is flipped once (even and odd passes, one and two stale decodes); a reliable bit vetoes its decodes; the ordered refusal case below
+     - the window alone on blocks with random errors near its threshold, both schedules: after every pass each stored syndrome equals the syndrome of the stored bits, and no delta queue overflows; the shared bit of two decodes committed in one cycle at the half boundary is flipped once (even and odd passes, one and two stale decodes); a reliable bit vetoes its decodes; the ordered refusal case below, and the same errors with the refusal rule off, where pass 6 commits every decode, bank 7 holds more than four entries and no delta is lost
    * - ``test-model-galois`` (``-staircase`` and ``-outer``)
      - the galois package rebuilds both codes from the field polynomials in ``bfec_gf_pkg.sv`` and confirms both generators, then decodes random correctable and uncorrectable patterns that the model must decode identically, and checks the row codes and outer codewords of transmitted frames
    * - ``test-model-burst``
@@ -260,6 +260,8 @@ The crossings are log-linear interpolations between points 0.03 dB apart. In the
      - 0
 
 No delta queue went past four entries and no stale decode fell outside a second half in any of these runs. An information bit's posterior cannot exceed 40 in magnitude, because the parity bit of every check lies in that check only and no message can exceed 12. Thresholds above 40 therefore disable the veto. Under the earlier count rule, which marked 38% of codewords at 1e-2, a run of 400 frames a point at 3.62 to 3.68 dB gave the same BER for thresholds of 64 and 40, 3 to 10% fewer wrong bits at 24 and 14 to 26% fewer at 16, with one to three vetoes per frame. With the run rule the veto acts on almost every bit, and the waterfall above has about three vetoes per frame at 3.68 dB.
+
+``make perf-refusals`` runs ``build/model/bfec_refusals``, which sends the same AWGN frames through two receivers, one with the refusal rule and one without, and compares their outputs frame by frame. Its figures are in the staircase window note, section "Refusal".
 
 ``bfec_perf`` takes the points as pre-FEC BERs, or as Es/N0 in dB with ``-e``. Other options set the frame count (``-n``), processes (``-j``), seed (``-s``), quantizer scale (``-q``), ``rel_thresh`` (``-r``), the idealized window (``-I``), the impairments (``-i``), fixed-point only (``-F``), and the limits that make it exit non-zero (``-c`` silent failures, ``-t`` post-FEC BER).
 

@@ -245,7 +245,51 @@ Refusal is evaluated at each decision ``c``. ``a(b, g)`` is the number of queue 
 
 Stale and refused candidates of decision ``c`` count in its ``x`` and ``u``, but a candidate of ``c - 1`` or ``c - 2`` that did not commit adds nothing to ``a``. No bank takes more than three crossing targets from one decision. A refused decode is refused whole and counted, and a decode that is both stale and refused counts only as stale. Taking the candidates in order means that the first candidate of a cycle always fits a bank with four free entries. An unordered rule (refuse every candidate touching a full bank) was tried first and let two decodes of one cycle, with three crossing targets in one bank, refuse each other in every pass.
 
-The room follows the queue exactly as long as every input takes a new entry, and it is conservative when an input merges with a queued entry, so a queue never holds more than four entries after any update. An earlier form that ignored the heads leaving (``4 - n - a(c-2) - a(c-1)``) refused 50 of the 512 decodes of a one-row burst, whose deltas all meet in one bank. A refused decode leaves no trace: it sets no mark in the tracker, adds nothing to ``a``, has no valid queue input and flips no bit, because the flip masks, the marks and the queue inputs all take the same commit bit. Its code keeps its syndrome and is decoded again in the next pass that holds its set. Set ``j-3`` has no such pass, and its refused codes are not replayed, because the replay list takes only stale codes. Their bits leave uncorrected unless the crossing codes fix them, and the loss shows only in ``o_ev_refused``. A decode is refused for one of two reasons: the entries already queued or in flight leave its bank less room than the inputs that the candidates up to it bring, or one decision brings the bank more than three crossing targets. The second needs no queued entry at all. For example, with empty queues, a candidate with three crossing targets in one bank commits and the next candidate of the same decision with a fourth target there is refused. The refusal rate at the operating point has not been measured.
+The room follows the queue exactly as long as every input takes a new entry, and it is conservative when an input merges with a queued entry, so a queue never holds more than four entries after any update. An earlier form that ignored the heads leaving (``4 - n - a(c-2) - a(c-1)``) refused 50 of the 512 decodes of a one-row burst, whose deltas all meet in one bank. A refused decode leaves no trace: it sets no mark in the tracker, adds nothing to ``a``, has no valid queue input and flips no bit, because the flip masks, the marks and the queue inputs all take the same commit bit. Its code keeps its syndrome and is decoded again in the next pass that holds its set. Set ``j-3`` has no such pass, and its refused codes are not replayed, because the replay list takes only stale codes. Their bits leave uncorrected unless the crossing codes fix them, and the loss shows only in ``o_ev_refused``. A decode is refused for one of two reasons: the entries already queued or in flight leave its bank less room than the inputs that the candidates up to it bring, or one decision brings the bank more than three crossing targets. The second needs no queued entry at all. For example, with empty queues, a candidate with three crossing targets in one bank commits and the next candidate of the same decision with a fourth target there is refused.
+
+Under AWGN refusals are rare. ``make perf-refusals MODEL_JOBS=2`` sends the same frames (the channel of ``make perf``, seed 1, 7,000 counted frames a point) through two receivers of the reference model, one with the rule and one with the rule turned off, where every candidate commits and a queue may hold more than four entries. A frame is about 2,048 component decodes. At pre-FEC BER 1e-2 the 7 refusals each came from one decision alone, with nothing queued or in flight in the banks the decode touched, and none of them was a decode of the retiring set. At no point did a refusal hit the retiring set or change an output bit or flag.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pre-FEC BER
+     - Refused
+     - Per frame
+     - Per decode
+     - Retiring set
+     - Banks idle
+     - Frames with a refusal (most in one)
+     - Post-FEC bit errors, rule on and off
+     - Output frames that differ
+   * - 5e-3
+     - 0
+     - 0 (below 4.3e-4 at 95% confidence)
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0 and 0
+     - 0
+   * - 1e-2
+     - 7
+     - 1.0e-3 (below 1.9e-3 at 95% confidence)
+     - 4.9e-7
+     - 0
+     - 7
+     - 7 (1)
+     - 0 and 0
+     - 0
+   * - 1.4e-2
+     - 1,025
+     - 0.15
+     - 7.2e-5
+     - 0
+     - 382
+     - 848 (4)
+     - 0 and 0
+     - 0
+
+With the rule off the 1e-2 run had 8 candidates that the rule would have refused, a deepest queue of 5 entries and the same staircase flip count. At 1.4e-2 queues reached 6 entries and the flip counts differ by 44 of 3.9 million, while the decoded frames stay the same. The three points took 1,011, 607 and 433 s with two processes on a shared machine. With none in 7,000 frames, refusals of the retiring set at 1e-2 stay below one in 2,300 frames at 95% confidence.
 
 The decision of ``c`` reads the queue as it stands at the start of ``c``, written at the end of ``c - 1``. A reset of one cycle is enough to cut a pass cleanly. It clears the control state of every step between issue and store:
 

@@ -71,7 +71,7 @@ Synthesis, layout and equivalence results are in `doc/implementation.rst`, each 
 - The framer's slip test reads the parity of three codewords. At pre-FEC BER 5e-2 a burst over the alignment word is taken for a slip about 4% of the time, by estimate, and about 6% of real slips are missed at the first word.
 - A wrong-sign burst over all of codeword 0 of the first frame that the framer's hunt meets also inverts the zero bits of the header, so the hunt takes an inverted candidate and the lock comes three frames after the burst (`make test-framer-burst`).
 - The pre-FEC BER window is counted in frames at the handoff, so its inner corrections are exactly those of its frames, but staircase flips and outer corrections are added when they happen, up to about six frames later.
-- A decode of the oldest set that the window refuses for lack of queue room is never decoded again, because that pass is the last one that holds the set. Refusals are counted (`CNT_REFUSED`). A refusal comes either from inputs already queued or in flight that leave a bank too little room, or from one decision that brings a bank more inputs than that room, even with every queue empty (`make test-window-refuse-empty`, `make test-window-refuse-five`). The refusal rate at pre-FEC BER 1e-2 has not been measured.
+- A decode of the oldest set that the window refuses for lack of queue room is never decoded again, because that pass is the last one that holds the set. Refusals are counted (`CNT_REFUSED`). A refusal comes either from inputs already queued or in flight that leave a bank too little room, or from one decision that brings a bank more inputs than that room, even with every queue empty (`make test-window-refuse-empty`, `make test-window-refuse-five`). In the reference model at pre-FEC BER 1e-2 under AWGN (7,000 frames, seed 1, `make perf-refusals MODEL_JOBS=2`), 7 decodes were refused, about one in 1,000 frames, each from one decision alone with nothing queued in the banks it touched, and none of the oldest set, and the output was the same bit for bit with the rule turned off. At 5e-3 there was no refusal, and at 1.4e-2 there were 0.15 a frame, still none of the oldest set and with the same output (`doc/arch/window.rst`).
 - The commit-stage proof is bounded at 8 cycles (`make formal-window`). A code read while its delta waits in the queue's input stage needs 10 cycles, so that case rests on `test-window-staged`, `test-window-stale-edges` and the bound assertions that every window case runs. A run of the same proof to 11 cycles, which reaches a code issued again two cycles after its decision, passed outside CI. The queue input stage was reviewed only after its RTL had been written (`doc/design_review.rst`). That no queue ever needs more than its four entries is checked by a bench assertion in every window case, not proved.
 - The full run of `make synth` describes commit `325ef47`: 5.40 million cells, 740,481 flops, and a link that peaks at 6.3 GiB. With an ideal clock, unbuffered nets and wires estimated from the area of the whole design, its worst paths lie inside the window, from the records part to the block memory (-1,315 ps), and two top-port paths miss, `i_rx_tready` into the output stage by 83 ps and `i_rst_n` into the register file by 16 ps. Every path between two units keeps positive slack since the receive reset and the handoff's block strobes got one register copy for each load group. No layout of the top or of the window has been run to show that the remaining paths close.
 - `bfec_ldpc_dec` (1.8 million cells) and `bfec_sc_window` (2.1 million) have not been laid out whole: scaled from the handoff, the inner decoder alone would need about 29 GB and over two hours, on a machine of 24 GB. `bfec_framer` was routed once at `325ef47` with no DRC violation and hold met at both corners, but misses setup at the slow corner by 77.3 ps on the paths from `i_valid` to its input word register, which hold repair lengthened by about 450 ps of buffers: the inputs' 20 ps minimum delay is taken from an ideal launching clock while the clock reaches these registers 443 ps late. Its routed netlist was not checked for equivalence. The layouts of `bfec_outer_dec` and `bfec_tx` describe `cf9b300` or earlier. `bfec_handoff`, `bfec_regs` and `bfec_rx_out` were routed at `202d781` with no negative slack and proved equal to their RTL, and the RTL of the register file and the handoff has changed since for the boundary registers. Of the window parts only the drain is laid out: its second attempt, with an input minimum delay behind the window's clock tree for the part alone (`syn/bfec_sc_win_drain.sdc`), met setup and hold at both corners and was proved equal to its RTL (`make pnr-bfec_sc_win_drain`). The framer's inputs would need the same treatment, but the units keep their constraints.
