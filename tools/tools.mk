@@ -5,8 +5,10 @@ SIM := poppy sim
 SIM_FLAGS := --timescale 1ns/1ps
 
 # $(call sim_run,TOP,SEED,ARGS): compile and run a testbench from the repository root.
-# A failed assertion or $error ends the run with a non-zero exit.
-sim_run = $(SIM) $(SIM_FLAGS) --top $(1) --seed $(2) $(3)
+# A failed assertion, $error or $fatal ends the run with a non-zero exit. sim_check.sh also
+# fails a run whose log holds an error line, because the simulator has exited 0 after a failed
+# assertion when it runs with a random start state.
+sim_run = tools/sim_check.sh $(SIM) $(SIM_FLAGS) --top $(1) --seed $(2) $(3)
 
 # Random initial state of the flops below MODULE.
 sim_random_state = --two-state=random:$(1) --two-state-module $(2)
