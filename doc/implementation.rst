@@ -904,14 +904,22 @@ The commit stages take the candidate bit of a feed as control without its valid 
      - pass
      - 2.5 s, 251 MB
      - ``make gls-reset-bfec_ldpc_layer``
+   * -
+     - routed, 106,808 cells
+     - ``48fc047``
+     - 16
+     - 4 + 5 + 16
+     - pass
+     - 1.4 s, 270 MB
+     - ``make gls-reset-routed-bfec_ldpc_layer``
 
-For the window parts the cycles are the four reset cycles and 16 checked cycles of the first reset, then eight cycles of unknown inputs, the one-cycle reset and its 16 checked cycles. For the decoder modules they are the unknown cycles, the fill and the checked cycles. The layer stage had not finished its layout when these notes were written. ``make synth-bfec_sc_win_syn`` built the syndrome store in 5 min 42 s with a peak of 4.7 GB, in the small lane with ``SYN_THREADS=4``. Its estimate missed the clock by 731 ps on a path from ``i_rd_code`` to ``o_dr_syn``, and those of the records and the tracker by 520 and 343 ps, all from an input port, which the reset check does not depend on.
+For the window parts the cycles are the four reset cycles and 16 checked cycles of the first reset, then eight cycles of unknown inputs, the one-cycle reset and its 16 checked cycles. For the decoder modules they are the unknown cycles, the fill and the checked cycles.  ``make synth-bfec_sc_win_syn`` built the syndrome store in 5 min 42 s with a peak of 4.7 GB, in the small lane with ``SYN_THREADS=4``. Its estimate missed the clock by 731 ps on a path from ``i_rd_code`` to ``o_dr_syn``, and those of the records and the tracker by 520 and 343 ps, all from an input port, which the reset check does not depend on.
 
 The commit stages fail one check, synthesized and routed. In the first cycle after the one-cycle reset, bits of ``o_ev_refused`` are unknown (two in the synthesized netlist, one in the routed one), while every other check passes. The RTL gives zero in the same bench, as the window note requires from the cycle after the reset cycle, and a reset of two cycles clears the netlist as well. A two-state run of the netlist with random start states and random known inputs gave zero events in that cycle after each of 300 one-cycle resets, so we take it for pessimism of four-state simulation rather than a fault. Probing the netlist between the reset edge and the next one shows where it comes from. The second-stage need counts and over-limit bits (``p2_need_r``, ``p2_over_x_r``) are cleared in the netlist by a first-stage condition rather than by the reset, and that condition still comes from before the reset, so they stay unknown. So do the stage registers that are not reset (``p2_stale_r``, ``p2_cross_code_r``, ``p2_mark_code_r``), and the netlist's refusal count does not mask them by the candidate bits that the reset cleared. An ``if`` with an unknown condition takes its else branch in RTL simulation, which would hide the same unknown there. The case stays in the suite and is listed in ``dv/known_failures.txt``. Until it is cleared, ``make pnr-bfec_sc_win_commit`` ends on the reset check after the equivalence check.
 
 Commit ``4beddbc`` of the window holds the four event registers at zero in the cycle after a reset as well, so the unknown stage-2 registers no longer reach them in the first decision after it. Its commit stages, synthesized from that commit (263,762 cells) and read with ``GLS_NETLIST_DIR``, pass all 33 checks in 3.0 s and 434 MB, and the copy with the first stage's reset broken fails 4 of 33. That change is not on this branch, and the table above describes ``48fc047``.
 
-The routed schedule, delta queues, commit stages and check-node unit are layouts of ``make pnr-<module>`` from the RTL of ``48fc047`` in another build (the queues and commit stages with the port budgets of ``ea392cb`` and ``edc7dec``), which met both corners and were proved equal to their RTL. They were checked in place with ``GLS_PNR_BUILD``. The layout folder of the drain's second attempt (``a83832a``, drain RTL as in ``325ef47`` and ``48fc047``) no longer holds ``6_final.v``, but the equivalence step's copy of it (``eq/in/net.v``) was kept. That copy was placed where ``GLS_PNR_BUILD`` expects the routed netlist and checked. The other parts have not been laid out. Every netlist here is well under a million cells and ran outside the large lane.
+The routed schedule, delta queues, commit stages, check-node unit and layer stage are layouts of ``make pnr-<module>`` from the RTL of ``48fc047`` in another build (the queues and commit stages with the port budgets of ``ea392cb`` and ``edc7dec``), which met both corners and were proved equal to their RTL. They were checked in place with ``GLS_PNR_BUILD``. The layout folder of the drain's second attempt (``a83832a``, drain RTL as in ``325ef47`` and ``48fc047``) no longer holds ``6_final.v``, but the equivalence step's copy of it (``eq/in/net.v``) was kept. That copy was placed where ``GLS_PNR_BUILD`` expects the routed netlist and checked. The other parts have not been laid out. Every netlist here is well under a million cells and ran outside the large lane.
 
 To show that each bench can fail, a copy of each synthesized netlist had one register's reset tied off: the reset input of the gate in front of each flop of that register was tied to its inactive value. The decoder modules have no reset, so there one register was kept from loading instead. These are deliberate test bugs, and the copies are not committed.
 
@@ -1088,7 +1096,7 @@ Not run
 - Layouts at ``325ef47``. The routed ``bfec_regs`` and ``bfec_handoff`` describe ``202d781``, and their RTL has changed since for the boundary registers.
 - Equivalence of any netlist of ``make synth`` before layout. The full design is not checked for equivalence as a whole.
 - The reset check on the routed netlist of ``bfec_outer_dec``, which was not laid out again.
-- The reset check on the routed netlists of the window parts other than the schedule, the delta queues, the commit stages and the drain, which have not been laid out, and on the routed layer stage.
+- The reset check on the routed netlists of the window parts other than the schedule, the delta queues, the commit stages and the drain, which have not been laid out.
 - A reset check of ``bfec_sc_win_mem``, which has no control output, and the known-output check of ``bfec_ldpc_codeword``, which was not synthesized.
 - A timing of the linked design with its large nets buffered. The negative paths between units above are therefore judged by where they lose their time, not by a closed figure.
 - A gate-level run of any top-level case other than the noise-free one.
