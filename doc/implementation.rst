@@ -913,7 +913,7 @@ The commit stages take the candidate bit of a feed as control without its valid 
      - 1.4 s, 270 MB
      - ``make gls-reset-routed-bfec_ldpc_layer``
 
-For the window parts the cycles are the four reset cycles and 16 checked cycles of the first reset, then eight cycles of unknown inputs, the one-cycle reset and its 16 checked cycles. For the decoder modules they are the unknown cycles, the fill and the checked cycles.  ``make synth-bfec_sc_win_syn`` built the syndrome store in 5 min 42 s with a peak of 4.7 GB, in the small lane with ``SYN_THREADS=4``. Its estimate missed the clock by 731 ps on a path from ``i_rd_code`` to ``o_dr_syn``, and those of the records and the tracker by 520 and 343 ps, all from an input port, which the reset check does not depend on.
+For the window parts the cycles are the four reset cycles and 16 checked cycles of the first reset, then eight cycles of unknown inputs, the one-cycle reset and its 16 checked cycles. For the decoder modules they are the unknown cycles, the fill and the checked cycles. ``make synth-bfec_sc_win_syn`` built the syndrome store in 5 min 42 s with a peak of 4.7 GB, in the small lane with ``SYN_THREADS=4``. Its estimate missed the clock by 731 ps on a path from ``i_rd_code`` to ``o_dr_syn``, and those of the records and the tracker by 520 and 343 ps, all from an input port, which the reset check does not depend on.
 
 The commit stages fail one check, synthesized and routed. In the first cycle after the one-cycle reset, bits of ``o_ev_refused`` are unknown (two in the synthesized netlist, one in the routed one), while every other check passes. The RTL gives zero in the same bench, as the window note requires from the cycle after the reset cycle, and a reset of two cycles clears the netlist as well. A two-state run of the netlist with random start states and random known inputs gave zero events in that cycle after each of 300 one-cycle resets, so we take it for pessimism of four-state simulation rather than a fault. Probing the netlist between the reset edge and the next one shows where it comes from. The second-stage need counts and over-limit bits (``p2_need_r``, ``p2_over_x_r``) are cleared in the netlist by a first-stage condition rather than by the reset, and that condition still comes from before the reset, so they stay unknown. So do the stage registers that are not reset (``p2_stale_r``, ``p2_cross_code_r``, ``p2_mark_code_r``), and the netlist's refusal count does not mask them by the candidate bits that the reset cleared. An ``if`` with an unknown condition takes its else branch in RTL simulation, which would hide the same unknown there. The case stays in the suite and is listed in ``dv/known_failures.txt``. Until it is cleared, ``make pnr-bfec_sc_win_commit`` ends on the reset check after the equivalence check.
 
