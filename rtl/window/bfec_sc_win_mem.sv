@@ -20,11 +20,9 @@ module bfec_sc_win_mem
     // data-plane read and, one cycle later, write of a stripe's flipped tiles
     input logic i_rmw_rd,
     input logic i_rmw_wr,
-    input lane_access_t [DEC_LANES-1:0] i_rmw_lane,
-    input logic [DEC_LANES-1:0][BANKS-1:0] i_row_read,
-    input logic [DEC_LANES-1:0][BANKS-1:0] i_col_read,
-    input logic [DEC_LANES-1:0][BANKS-1:0][TILE_BITS-1:0] i_row_mask,
-    input logic [DEC_LANES-1:0][BANKS-1:0][TILE_BITS-1:0] i_col_mask,
+    input logic [WIN_SLOTS-1:0][DEC_LANES-1:0][SIDES-1:0] i_rmw_hit,  // lane and side of each slot
+    input logic [TILE_W-1:0] i_rmw_s,
+    input flip_code_t [DEC_LANES-1:0][STRIPE_CODES-1:0] i_rmw_codes,
 
     // drain read of one tile row, visible on o_dr_tiles in the next cycle
     input  logic                              i_dr_rd,
@@ -32,8 +30,6 @@ module bfec_sc_win_mem
     input  logic  [TILE_W-1:0]                i_dr_row,
     output logic  [ BANKS-1:0][TILE_BITS-1:0] o_dr_tiles
 );
-
-  localparam int unsigned SIDES = 2;  // 0 row tiles of B(i), 1 column tiles of B(i-1)
 
   logic [WIN_SLOTS-1:0][BANKS-1:0] ce;
   logic [WIN_SLOTS-1:0][BANKS-1:0] we;
@@ -49,57 +45,83 @@ module bfec_sc_win_mem
     return side ? b - s : s;
   endfunction
 
+  // FLIP MASKS
+  logic [DEC_LANES-1:0][SIDES-1:0][BANKS-1:0] rmw_read;
+  logic [DEC_LANES-1:0][SIDES-1:0][BANKS-1:0] rmw_write;
+  logic [DEC_LANES-1:0][SIDES-1:0][BANKS-1:0][TILE_BITS-1:0] rmw_mask;
+
+  for (genvar l = 0; l < DEC_LANES; l++) begin : g_flip
+    bfec_sc_win_flip u_flip (
+        .i_codes(i_rmw_codes[l]),
+        .o_read (rmw_read[l]),
+        .o_write(rmw_write[l]),
+        .o_mask (rmw_mask[l])
+    );
+  end
+
   // ACCESS SCHEDULE
+  // At most one access reaches a macro in a cycle, so the address and write data take the flip
+  // access as their default and the flip decode drives only the enables. A macro that does not
+  // write ignores its write data.
   always_comb begin
     for (int x = 0; x < WIN_SLOTS; x++) begin
       for (int b = 0; b < BANKS; b++) begin
+        logic [TILE_BITS-1:0] flips;
+        logic rmw_side;
+        flips = '0;
+        rmw_side = 1'b0;
         ce[x][b] = 1'b0;
         we[x][b] = 1'b0;
-        addr[x][b] = '0;
-        wdata[x][b] = '0;
         users[x][b] = '0;
+
+        // flip read and write
+        for (int l = 0; l < DEC_LANES; l++) begin
+          for (int side = 0; side < SIDES; side++) begin
+            if (i_rmw_hit[x][l][side]) begin
+              flips |= rmw_mask[l][side][b];
+              if (side == 1) rmw_side = 1'b1;
+              if (i_rmw_rd && rmw_read[l][side][b]) begin
+                ce[x][b] = 1'b1;
+                users[x][b] += 3'd1;
+              end
+              if (i_rmw_wr && rmw_write[l][side][b]) begin
+                ce[x][b] = 1'b1;
+                we[x][b] = 1'b1;
+                users[x][b] += 3'd1;
+              end
+            end
+          end
+        end
+        addr[x][b]  = {1'b0, tile_addr(rmw_side, BANK_W'(b), i_rmw_s)};
+        wdata[x][b] = rdata[x][b] ^ flips;
+
+        // reliability read
+        for (int l = 0; l < DEC_LANES; l++) begin
+          for (int side = 0; side < SIDES; side++) begin
+            slot_t rel_slot;
+            rel_slot = side == 0 ? i_rel_lane[l].row_slot : i_rel_lane[l].col_slot;
+            if (i_rel_rd && i_rel_lane[l].active && rel_slot == slot_t'(x)) begin
+              ce[x][b]   = 1'b1;
+              addr[x][b] = {1'b1, tile_addr(1'(side), BANK_W'(b), i_rel_lane[l].s)};
+              users[x][b] += 3'd1;
+            end
+          end
+        end
+
+        // drain read
+        if (i_dr_rd && i_dr_slot == slot_t'(x)) begin
+          ce[x][b]   = 1'b1;
+          addr[x][b] = {1'b0, i_dr_row};
+          users[x][b] += 3'd1;
+        end
+
+        // handoff write
         if (i_fill_valid && i_fill_slot == slot_t'(x)) begin
           ce[x][b] = 1'b1;
           we[x][b] = 1'b1;
           addr[x][b] = {i_fill.rel, i_fill.tile_row};
           wdata[x][b] = i_fill.bank[b];
           users[x][b] += 3'd1;
-        end
-        if (i_dr_rd && i_dr_slot == slot_t'(x)) begin
-          ce[x][b]   = 1'b1;
-          addr[x][b] = {1'b0, i_dr_row};
-          users[x][b] += 3'd1;
-        end
-        for (int l = 0; l < DEC_LANES; l++) begin
-          for (int side = 0; side < SIDES; side++) begin
-            logic [TILE_BITS-1:0] mask;
-            logic tile_read;
-            slot_t rel_slot;
-            slot_t rmw_slot;
-            mask = side == 0 ? i_row_mask[l][b] : i_col_mask[l][b];
-            tile_read = side == 0 ? i_row_read[l][b] : i_col_read[l][b];
-            rel_slot = side == 0 ? i_rel_lane[l].row_slot : i_rel_lane[l].col_slot;
-            rmw_slot = side == 0 ? i_rmw_lane[l].row_slot : i_rmw_lane[l].col_slot;
-            if (i_rel_rd && i_rel_lane[l].active && rel_slot == slot_t'(x)) begin
-              ce[x][b]   = 1'b1;
-              addr[x][b] = {1'b1, tile_addr(1'(side), BANK_W'(b), i_rel_lane[l].s)};
-              users[x][b] += 3'd1;
-            end
-            if (i_rmw_lane[l].active && rmw_slot == slot_t'(x)) begin
-              if (i_rmw_rd && tile_read) begin
-                ce[x][b]   = 1'b1;
-                addr[x][b] = {1'b0, tile_addr(1'(side), BANK_W'(b), i_rmw_lane[l].s)};
-                users[x][b] += 3'd1;
-              end
-              if (i_rmw_wr && mask != '0) begin
-                ce[x][b] = 1'b1;
-                we[x][b] = 1'b1;
-                addr[x][b] = {1'b0, tile_addr(1'(side), BANK_W'(b), i_rmw_lane[l].s)};
-                wdata[x][b] = rdata[x][b] ^ mask;
-                users[x][b] += 3'd1;
-              end
-            end
-          end
         end
       end
     end
@@ -195,8 +217,20 @@ module bfec_sc_win_mem
   end
 
   // Lane fields known
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_rel_lane, i_rmw_lane}))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {i_rel_lane, i_rmw_hit, i_rmw_s}
+  ))
   else $error("lane fields unknown");
+
+  // One lane and side per slot
+  logic [WIN_SLOTS-1:0] hit_shared;
+  always_comb begin
+    for (int x = 0; x < WIN_SLOTS; x++) hit_shared[x] = !$onehot0(i_rmw_hit[x]);
+  end
+
+  a_one_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_rmw_rd || i_rmw_wr) |-> hit_shared == '0)
+  else $error("two lanes or sides own one slot in a data-plane access");
 `endif
 
 endmodule

@@ -17,6 +17,7 @@ package bfec_sc_win_pkg;
   localparam int unsigned PASS_SETS = 4;  // sets j-3 .. j
   localparam int unsigned OFS_W = 2;  // set offset from j-3
   localparam int unsigned POS_SIDE_BIT = SC_POS_W - 1;  // position bit that selects row or column part
+  localparam int unsigned SIDES = 2;  // 0 row tiles of B(i), 1 column tiles of B(i-1)
 
   // SCHEDULE
   localparam int unsigned STREAM_CODES = 2 * ROWS;  // both halves of one lane
@@ -113,12 +114,12 @@ package bfec_sc_win_pkg;
     logic [TILE_W-1:0] s;
   } lane_access_t;
 
-  // one committed decode, as the flip masks need it
+  // one decode of a stripe at its data-plane write
   typedef struct packed {
     logic commit;
     logic cand;
-    logic [1:0] count;
-    logic [SC_T-1:0][SC_POS_W-1:0] pos;
+    logic [SC_T-1:0] live;  // issued, and position i below the count
+    logic [SC_T-1:0][SC_POS_W-1:0] pos;  // tile field already turned into the bank
   } flip_code_t;
 
   // FUNCTIONS

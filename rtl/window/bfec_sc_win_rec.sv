@@ -6,9 +6,10 @@ module bfec_sc_win_rec
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic             i_busy,
-    input logic [TAU_W-1:0] i_tau,
-    input logic [  Q_W-1:0] i_q_last,
+    input logic                  i_busy,
+    input logic  [    TAU_W-1:0] i_tau,
+    input logic  [      Q_W-1:0] i_q_last,
+    input slot_t [PASS_SETS+1:0] i_slot_tab, // slots of j-4 .. j+1
 
     // stripe events at e(q), delayed here
     input logic    i_stripe_valid,
@@ -34,7 +35,8 @@ module bfec_sc_win_rec
     output stripe_lanes_t o_rel_lanes,
     output logic o_rmw_rd,  // data read of the stripe two windows back
     output logic o_rmw_wr,  // data write of the same stripe
-    output stripe_lanes_t o_rmw_lanes,
+    output logic [WIN_SLOTS-1:0][DEC_LANES-1:0][SIDES-1:0] o_rmw_hit,  // lane and side of each slot
+    output logic [TILE_W-1:0] o_rmw_s,
     output flip_code_t [DEC_LANES-1:0][STRIPE_CODES-1:0] o_rmw_codes
 );
 
@@ -204,27 +206,95 @@ module bfec_sc_win_rec
   end
 
   // DATA-PLANE ACCESS OF STRIPE q - 2 IN WINDOW q
-  // The write follows the read by one cycle and both use the record of stripe q - 2.
-  logic [RING_W-1:0] rmw_idx;
+  // The record of stripe q - 2 is taken from the ring in the cycle before the read and held
+  // through the write, so the memory's selects start at registers. The last codes of that
+  // stripe can be decided as late as the read cycle, so the commit bits alone stay in the ring
+  // and are picked by a registered one-hot index.
+  logic rmw_load;
+  logic [RING_W-1:0] load_idx;
+  logic [WIN_SLOTS-1:0][DEC_LANES-1:0][SIDES-1:0] load_hit;
+  logic rmw_rd_r;
+  logic rmw_wr_r;
+  logic [RING-1:0] rmw_sel_r;
+  logic [WIN_SLOTS-1:0][DEC_LANES-1:0][SIDES-1:0] rmw_hit_r;
+  logic [TILE_W-1:0] rmw_s_r;
+  logic [DEC_LANES-1:0][STRIPE_CODES-1:0] rmw_cand_r;
+  logic [DEC_LANES-1:0][STRIPE_CODES-1:0][SC_T-1:0] rmw_live_r;
+  logic [DEC_LANES-1:0][STRIPE_CODES-1:0][SC_T-1:0][SC_POS_W-1:0] rmw_pos_r;
 
-  assign o_rmw_rd = ev_valid_r[RMW_READ] && ev_r[RMW_READ].q >= Q_W'(2);
-  assign o_rmw_wr = ev_valid_r[RMW_WRITE] && ev_r[RMW_WRITE].q >= Q_W'(2);
-  assign rmw_idx = o_rmw_wr ? RING_W'(ev_r[RMW_WRITE].q - Q_W'(2))
-      : RING_W'(ev_r[RMW_READ].q - Q_W'(2));
+  assign rmw_load = ev_valid_r[RMW_READ-1] && ev_r[RMW_READ-1].q >= Q_W'(2);
+  assign load_idx = RING_W'(ev_r[RMW_READ-1].q - Q_W'(2));
 
   always_comb begin
-    o_rmw_lanes.s = tag_r[0][rmw_idx].s;
+    load_hit = '0;
     for (int l = 0; l < DEC_LANES; l++) begin
-      o_rmw_lanes.active[l] = tag_r[l][rmw_idx].active;
-      o_rmw_lanes.ofs[l] = tag_r[l][rmw_idx].ofs;
-      for (int y = 0; y < STRIPE_CODES; y++) begin
-        o_rmw_codes[l][y].commit = ring_r[l][rmw_idx][y].commit && ring_r[l][rmw_idx][y].valid;
-        o_rmw_codes[l][y].cand = ring_r[l][rmw_idx][y].cand && ring_r[l][rmw_idx][y].valid;
-        o_rmw_codes[l][y].count = ring_r[l][rmw_idx][y].loc.count;
-        o_rmw_codes[l][y].pos = ring_r[l][rmw_idx][y].loc.pos;
+      slot_t [SIDES-1:0] slot;
+      slot[0] = i_slot_tab[tag_r[l][load_idx].ofs+1];
+      slot[1] = i_slot_tab[tag_r[l][load_idx].ofs];
+      for (int side = 0; side < SIDES; side++) begin
+        for (int x = 0; x < WIN_SLOTS; x++) begin
+          if (tag_r[l][load_idx].active && slot[side] == slot_t'(x)) load_hit[x][l][side] = 1'b1;
+        end
       end
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rmw_rd_r  <= 1'b0;
+      rmw_wr_r  <= 1'b0;
+      rmw_sel_r <= '0;
+      rmw_hit_r <= '0;
+      rmw_s_r   <= '0;
+    end else begin
+      rmw_rd_r <= rmw_load;
+      rmw_wr_r <= rmw_rd_r;
+      if (rmw_load) begin
+        rmw_sel_r <= RING'(1) << load_idx;
+        rmw_hit_r <= load_hit;
+        rmw_s_r   <= tag_r[0][load_idx].s;
+      end
+    end
+  end
+
+  // The tile of a position sits in bank tile + s.
+  always_ff @(posedge i_clk) begin
+    if (rmw_load) begin
+      for (int l = 0; l < DEC_LANES; l++) begin
+        for (int y = 0; y < STRIPE_CODES; y++) begin
+          rmw_cand_r[l][y] <= ring_r[l][load_idx][y].valid && ring_r[l][load_idx][y].cand;
+          for (int i = 0; i < SC_T; i++) begin
+            logic [SC_POS_W-1:0] p;
+            logic [  BANK_W-1:0] bank;
+            p = ring_r[l][load_idx][y].loc.pos[i];
+            bank = p[POS_SIDE_BIT-1:Y_W] + tag_r[l][load_idx].s;
+            rmw_live_r[l][y][i] <= ring_r[l][load_idx][y].valid
+                && 2'(i) < ring_r[l][load_idx][y].loc.count;
+            rmw_pos_r[l][y][i] <= {p[POS_SIDE_BIT], bank, p[Y_W-1:0]};
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int l = 0; l < DEC_LANES; l++) begin
+      for (int y = 0; y < STRIPE_CODES; y++) begin
+        o_rmw_codes[l][y].commit = 1'b0;
+        for (int r = 0; r < RING; r++) begin
+          if (rmw_sel_r[r] && ring_r[l][r][y].commit) o_rmw_codes[l][y].commit = 1'b1;
+        end
+        o_rmw_codes[l][y].cand = rmw_cand_r[l][y];
+        o_rmw_codes[l][y].live = rmw_live_r[l][y];
+        o_rmw_codes[l][y].pos  = rmw_pos_r[l][y];
+      end
+    end
+  end
+
+  assign o_rmw_rd  = rmw_rd_r;
+  assign o_rmw_wr  = rmw_wr_r;
+  assign o_rmw_hit = rmw_hit_r;
+  assign o_rmw_s   = rmw_s_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

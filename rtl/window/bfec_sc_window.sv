@@ -278,7 +278,8 @@ module bfec_sc_window
   stripe_lanes_t rel_lanes;
   logic rmw_rd;
   logic rmw_wr;
-  stripe_lanes_t rmw_lanes;
+  logic [WIN_SLOTS-1:0][DEC_LANES-1:0][SIDES-1:0] rmw_hit;
+  logic [TILE_W-1:0] rmw_s;
   flip_code_t [DEC_LANES-1:0][STRIPE_CODES-1:0] rmw_codes;
 
   bfec_sc_win_rec u_rec (
@@ -287,6 +288,7 @@ module bfec_sc_window
       .i_busy        (busy),
       .i_tau         (tau),
       .i_q_last      (q_last),
+      .i_slot_tab    (slot_tab_r),
       .i_stripe_valid(stripe_valid),
       .i_stripe      (stripe),
       .i_dec_valid   (dec_out_valid),
@@ -300,7 +302,8 @@ module bfec_sc_window
       .o_rel_lanes   (rel_lanes),
       .o_rmw_rd      (rmw_rd),
       .o_rmw_wr      (rmw_wr),
-      .o_rmw_lanes   (rmw_lanes),
+      .o_rmw_hit     (rmw_hit),
+      .o_rmw_s       (rmw_s),
       .o_rmw_codes   (rmw_codes)
   );
 
@@ -368,46 +371,23 @@ module bfec_sc_window
       .o_query_hit  (queued)
   );
 
-  // FLIP MASKS AND BLOCK MEMORY
-  logic [DEC_LANES-1:0][BANKS-1:0] row_read;
-  logic [DEC_LANES-1:0][BANKS-1:0] col_read;
-  logic [DEC_LANES-1:0][BANKS-1:0][TILE_BITS-1:0] row_mask;
-  logic [DEC_LANES-1:0][BANKS-1:0][TILE_BITS-1:0] col_mask;
+  // BLOCK MEMORY
   lane_access_t [DEC_LANES-1:0] rel_lane;
-  lane_access_t [DEC_LANES-1:0] rmw_lane;
   logic dr_mem_rd;
   slot_t dr_mem_slot;
   logic [TILE_W-1:0] dr_mem_row;
   logic [BANKS-1:0][TILE_BITS-1:0] dr_tiles;
-
-  for (genvar l = 0; l < DEC_LANES; l++) begin : g_flip
-    bfec_sc_win_flip u_flip (
-        .i_s       (rmw_lanes.s),
-        .i_codes   (rmw_codes[l]),
-        .o_row_read(row_read[l]),
-        .o_col_read(col_read[l]),
-        .o_row_mask(row_mask[l]),
-        .o_col_mask(col_mask[l])
-    );
-  end
 
   // Lane fields are held at zero while their strobe is low. The record registers behind them
   // are not reset, and the memory builds its macro enables from these fields.
   always_comb begin
     for (int l = 0; l < DEC_LANES; l++) begin
       rel_lane[l] = '0;
-      rmw_lane[l] = '0;
       if (rel_rd) begin
         rel_lane[l].active = rel_lanes.active[l];
         rel_lane[l].row_slot = slot_tab_r[rel_lanes.ofs[l]+1];
         rel_lane[l].col_slot = slot_tab_r[rel_lanes.ofs[l]];
         rel_lane[l].s = rel_lanes.s;
-      end
-      if (rmw_rd || rmw_wr) begin
-        rmw_lane[l].active = rmw_lanes.active[l];
-        rmw_lane[l].row_slot = slot_tab_r[rmw_lanes.ofs[l]+1];
-        rmw_lane[l].col_slot = slot_tab_r[rmw_lanes.ofs[l]];
-        rmw_lane[l].s = rmw_lanes.s;
       end
     end
   end
@@ -424,11 +404,9 @@ module bfec_sc_window
       .o_rel_col   (rel_col),
       .i_rmw_rd    (rmw_rd),
       .i_rmw_wr    (rmw_wr),
-      .i_rmw_lane  (rmw_lane),
-      .i_row_read  (row_read),
-      .i_col_read  (col_read),
-      .i_row_mask  (row_mask),
-      .i_col_mask  (col_mask),
+      .i_rmw_hit   (rmw_hit),
+      .i_rmw_s     (rmw_s),
+      .i_rmw_codes (rmw_codes),
       .i_dr_rd     (dr_mem_rd),
       .i_dr_slot   (dr_mem_slot),
       .i_dr_row    (dr_mem_row),
