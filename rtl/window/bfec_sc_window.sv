@@ -154,8 +154,10 @@ module bfec_sc_window
   logic launch_has_drain;
   logic [PASS_SETS-1:0] launch_set_valid;
 
+  // Only a launch reads the context, and a launch is absent exactly when no done is pending,
+  // so the pending bit alone picks the case and the busy state stays out of the select.
   always_comb begin
-    if (launch_absent) begin
+    if (!done_pending_r) begin
       launch_slot = next_slot_r;
       launch_par = next_par_r;
       launch_has_drain = assigned_r >= ASSIGNED_W'(PASS_SETS);
@@ -167,7 +169,7 @@ module bfec_sc_window
     for (int o = 0; o < PASS_SETS; o++) begin
       launch_set_valid[o] = set_ok_r[slot_step(launch_slot, o-3)];
     end
-    if (launch_absent) launch_set_valid[PASS_SETS-1] = 1'b0;
+    if (!done_pending_r) launch_set_valid[PASS_SETS-1] = 1'b0;
   end
 
   always_ff @(posedge i_clk) begin
