@@ -445,11 +445,17 @@ module bfec_sc_window
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_copies_in_step :
+  // The reset copies are compared in every cycle but the first, in reset or not, so a copy
+  // that enters or leaves reset alone is caught whichever copy it is. The first cycle is left
+  // out because the copy registers of the sending unit start from any value.
+  a_reset_copies_in_step :
+  assert property (@(posedge i_clk) 1'b1 |=> i_rst_n == '0 || i_rst_n == '1)
+  else $error("reset copies differ");
+
+  a_strobe_copies_in_step :
   assert property (@(posedge i_clk) disable iff (!rst_n)
-      (i_rst_n == '0 || i_rst_n == '1) && (i_blk_start == '0 || i_blk_start == '1)
-      && (i_blk_done == '0 || i_blk_done == '1))
-  else $error("reset or block strobe copies differ");
+      (i_blk_start == '0 || i_blk_start == '1) && (i_blk_done == '0 || i_blk_done == '1))
+  else $error("block strobe copies differ");
 
   logic [BANKS-1:0] dq_busy;
   always_comb begin
