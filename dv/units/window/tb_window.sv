@@ -885,6 +885,18 @@ module tb_window;
     stream(0, count, 0, 0);
   endtask
 
+  // The refusal cases end alike: the outcome of every listed decode, the peak of one queue
+  // (-1 leaves it unchecked) and the flip count, on a stream checked against the reference.
+  task automatic refusal_stream(int unsigned bank, int peak, int unsigned flips);
+    peak_bank = bank;
+    peak_want = peak;
+    check_pressure = 1'b1;
+    check_flips = 1'b1;
+    flips_expected = flips;
+    check_want = 1'b1;
+    model_stream(nblocks);
+  endtask
+
   task automatic model_run();
     tbw_model_start(0);
     for (int unsigned b = before_first; b < before_first + before_count; b++) begin
@@ -1177,12 +1189,7 @@ module tb_window;
           for (int unsigned k = 0; k < 3; k++)
           pressure_want[pressure_key(4, 4, 10+10*i+100*k)] = OUT_COMMIT;
         end
-        peak_want = -1;
-        check_pressure = 1'b1;
-        check_flips = 1'b1;
-        flips_expected = 4 * $size(STALE_PAIRS);
-        check_want = 1'b1;
-        model_stream(nblocks);
+        refusal_stream(PRESSURE_BANK, -1, 4 * $size(STALE_PAIRS));
       end
       "refuse-empty": begin
         // Decision 21 of pass 4 with every queue empty: (4, 0) brings three crossing targets
@@ -1195,13 +1202,7 @@ module tb_window;
         pressure_want[pressure_key(4, 4, 0)] = OUT_COMMIT;
         pressure_want[pressure_key(4, 4, 1)] = OUT_REFUSED;
         pressure_want[pressure_key(5, 4, 1)] = OUT_COMMIT;
-        peak_bank = 1;
-        peak_want = 3;
-        check_pressure = 1'b1;
-        check_flips = 1'b1;
-        flips_expected = 4;
-        check_want = 1'b1;
-        model_stream(nblocks);
+        refusal_stream(1, 3, 4);
       end
       "refuse-leader": begin
         // Two crossing targets led by a refused decode and by a committing one.
@@ -1231,13 +1232,7 @@ module tb_window;
         pressure_want[pressure_key(4, 4, 21)] = OUT_COMMIT;
         pressure_want[pressure_key(4, 4, 22)] = OUT_REFUSED;
         pressure_want[pressure_key(5, 4, 22)] = OUT_COMMIT;
-        peak_bank = 3;
-        peak_want = 3;
-        check_pressure = 1'b1;
-        check_flips = 1'b1;
-        flips_expected = 12;
-        check_want = 1'b1;
-        model_stream(nblocks);
+        refusal_stream(3, 3, 12);
       end
       "refuse-five": begin
         // Decision 41 of pass 4 gives bank 4 five inputs with every queue empty: the own
@@ -1260,13 +1255,7 @@ module tb_window;
         pressure_want[pressure_key(4, 2, 100)] = OUT_COMMIT;
         pressure_want[pressure_key(4, 4, 100)] = OUT_REFUSED;
         pressure_want[pressure_key(5, 4, 100)] = OUT_COMMIT;
-        peak_bank = 4;
-        peak_want = 4;
-        check_pressure = 1'b1;
-        check_flips = 1'b1;
-        flips_expected = 10;
-        check_want = 1'b1;
-        model_stream(nblocks);
+        refusal_stream(4, 4, 10);
       end
       "pressure-random": begin
         // Errors of each block in random rows of two windows of 60 rows, in the columns of
