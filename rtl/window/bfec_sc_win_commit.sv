@@ -147,8 +147,8 @@ module bfec_sc_win_commit
         for (int i = 0; i < SC_T; i++) begin
           p1_row_part_r[SC_T*(LCODES*l+m)+i] <= f.pos[i][POS_SIDE_BIT];
           for (int b = 0; b < NBANKS; b++) begin
-            p1_x_bank_r[SC_T*(LCODES*l+m)+i][b] <= f.cand && 2'(i) < f.count
-                && f.pos[i][BSEL_W-1:0] == BSEL_W'(b);
+            p1_x_bank_r[SC_T*(LCODES*l+m)+i][b] <= x_nxt[SC_T*(LCODES*l+m)+i].valid
+                && x_nxt[SC_T*(LCODES*l+m)+i].code[BSEL_W-1:0] == BSEL_W'(b);
           end
         end
       end
