@@ -21,8 +21,7 @@ module_sdc_bfec_sc_win_drain := syn/bfec_sc_win_drain.sdc
 
 # UNITS BUILT FROM PARTS
 # The window is too large to synthesize whole with headroom on a 24 GB machine, so its parts
-# are synthesized alone and joined under its own top. The flip logic has no clock and is
-# built with the top.
+# are synthesized alone and joined under its own top.
 unit_parts_bfec_sc_window := $(WINDOW_PARTS) bfec_bch_dec
 
 # INNER DECODER
