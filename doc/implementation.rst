@@ -136,7 +136,7 @@ The table describes the RTL of commit ``325ef47`` and was built by ``make synth`
      - see Sub-module tops
      - 3.84 (largest part)
 
-Cells include the macros. Area is the Liberty cell area and includes the macros: 22,015 um2 for the eight ``fakeram7_256x256`` of ``bfec_rx_out`` and 339,900 um2 for the 224 ``fakeram7_64x256`` of ``bfec_sc_window``. The window's figures are the sums over its top and parts, with ten ``bfec_bch_dec``. Its estimate is that of the window top, which is synthesized with the parts as black boxes and times the paths between them (1 min 43 s, 1.59 GiB).
+Cells include the macros. Area is the Liberty cell area and includes the macros: 22,015 um2 for the eight ``fakeram7_256x256`` of ``bfec_rx_out`` and 339,900 um2 for the 224 ``fakeram7_64x256`` of ``bfec_sc_window``. The window's figures are the sums over its top and parts, with ten ``bfec_bch_dec``. Its estimate is that of the window top, which is synthesized with the parts as black boxes and times the paths between them (1 min 43 s, 1.59 GiB). The window top has changed since ``325ef47`` (see Full design).
 
 Synthesis checks its own steps. It proved every step for ``bfec_regs``, ``bfec_bch_dec``, ``bfec_ldpc_dec`` and the top's own logic. For ``bfec_outer_dec``, ``bfec_rx_out``, ``bfec_tx``, ``bfec_handoff`` and ``bfec_framer`` it checked a few steps by simulation only (at most 129 in any unit). Of the window top it left 140,757 of 147,233 word-level steps open, and of the records part 167 of 1,205. None of this replaces the equivalence check below, which was run on the routed units only.
 
@@ -206,7 +206,7 @@ Full design
 
 ``make synth`` builds the full design bottom-up. Every unit of ``bfec_top`` is synthesized alone, as by ``make synth-<unit>``. ``bfec_top`` is then synthesized with the units as black boxes, which leaves its own logic: the LLR input register, the registered receive resets with their copies for the window, and the port gates of the output stage. The top netlist is linked over the unit netlists as they are, with nothing synthesized again, and timed as a whole at the slow corner with ``syn/bfec.sdc``. Results go to ``build/syn/bfec_top/linked``, and ``build/syn/bfec_top/netlists.f`` lists the netlists that make up the design. A unit netlist is built again only when its sources, the constraints or the synthesis script change.
 
-We do not synthesize ``bfec_sc_window`` whole, because it needed 14.5 GiB alone at ``cf9b300``. Its parts (``syn/modules.mk``) are synthesized alone instead: the scheduler, syndrome store, records, commit stage, tracker, delta queues, block memory, drain and one ``bfec_bch_dec``, which the ten decoder instances share. The window top is synthesized with these as black boxes and its flip logic built in, and the part netlists are appended to its own. A part taken alone gets the unit port budget on every port, unless ``syn/modules.mk`` names its own constraints (the commit stage and the delta queues).
+We do not synthesize ``bfec_sc_window`` whole, because it needed 14.5 GiB alone at ``cf9b300``. Its parts (``syn/modules.mk``) are synthesized alone instead: the scheduler, syndrome store, records, commit stage, tracker, delta queues, block memory, drain and one ``bfec_bch_dec``, which the ten decoder instances share. The window top is synthesized with these as black boxes, and the part netlists are appended to its own. Up to ``325ef47`` the window top also built the flip masks, which the block memory builds since ``64006b1``. A part taken alone gets the unit port budget on every port, unless ``syn/modules.mk`` names its own constraints (the commit stage, the delta queues and, since ``7ae86cc``, the records part).
 
 Two full runs were made. The first describes commit ``202d781``. The second describes ``325ef47``, which adds the boundary registers below, the window's second timing pass on its commit stage and delta queues, and the lane-field fix of the block memory (see Gate-level simulation). For the second run, the netlists of ``bfec_regs``, ``bfec_handoff`` and ``bfec_top`` were built from ``5890599``, whose sources for these three are those of ``325ef47``. The commit stage, delta queues, block memory and window top were synthesized again (``make -j3 SYN_THREADS=3 synth``, 12 min 12 s with the link), and every other netlist was kept from the first run. Both links ran with ``tools/time_top.tcl`` as committed in ``4638fcc``.
 
@@ -278,7 +278,9 @@ The thread count was 4 in the first run and 3 in the second and was not varied o
 
 The linked timing has no placement, no clock tree and no buffering of large nets, and its wires are estimated from the area of the whole design, which is far larger than that of any unit. It is pessimistic in the same way as the ideal-clock figures of the units, and more so. For example the path from ``i_penable`` to ``u_regs/u_ber.frames_r`` kept 129 ps in ``bfec_regs`` alone and -57 ps in the linked design of ``202d781``, with the same input budget and the same cells.
 
-At ``325ef47`` the 1,000 worst endpoints all lie inside the window, from registers of the records part (``u_rec/ev_r``) to the write data pins of the block memory macros (``u_mem/.../u_macro/wd_in``), worst -1,315 ps. The window top, synthesized with its parts as black boxes, misses by 188 ps by the estimate on the same crossing between parts (``u_rec/o_rmw_lanes`` to ``u_mem/i_col_read``). These paths lie inside the window, and they have been passed to the window's owner.
+At ``325ef47`` the 1,000 worst endpoints all lie inside the window, from registers of the records part (``u_rec/ev_r``) to the write data pins of the block memory macros (``u_mem/.../u_macro/wd_in``), worst -1,315 ps. On these paths the stripe event picked a record out of the ring of the records part, the window top turned it into flip masks, and the block memory compared the lane slots and tested each mask against zero before the select of the 256 write data bits of each macro. Two nets on the way drove more than 240 loads each. The window top, synthesized with its parts as black boxes, missed by 188 ps by the estimate on the same crossing between parts (``u_rec/o_rmw_lanes`` to ``u_mem/i_col_read``).
+
+Commit ``64006b1`` loads that record into registers of the records part one cycle before the data read and builds the flip masks inside the block memory, where they drive the macro enables but no longer the write data select (architecture notes of the window, section "Memory schedule"). No access moves to another cycle. The records part gains 1,114 flops and the window top keeps no logic on this crossing. The estimate then showed the next path between parts, from ``u_sched/o_busy`` through the pass launch to ``u_sched/i_set_valid``, with 8 ps, and commit ``7d6b20d`` takes the busy state out of that select. At ``7d6b20d`` the window top meets the clock with 144 ps by the estimate (``make synth-bfec_sc_window``, 8,542 cells and 4,027 flops against 67,616 and 4,027, 22 s, 0.57 GiB), and synthesis proved each of its steps. Its latest path runs from the event count of the commit stages straight to the window output, and the latest between two parts from the reliability lanes of the records part to the block memory (166 ps), both with the unit port budget at each end. The records part and the block memory alone are described under Sub-module tops. ``make synth`` has not been run since, so the linked figures above describe ``325ef47``.
 
 Paths between units and at the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -444,6 +446,38 @@ The window parts below were built by ``make synth`` and describe commit ``325ef4
      - 0.35
 
 Cells and area include the macros. The negative slacks are paths from an input straight to an output of the part, which the unit port budget leaves 20% of the period. Inside the window these ports connect to registers of the neighbouring parts. The block memory netlist of ``325ef47`` has the same cells, flops and area as before the lane-field fix, which lies in the window top.
+
+The records part and the block memory changed at ``64006b1`` (see Full design) and were synthesized again, each with 2 or 3 threads beside other jobs. The records part reads ``syn/bfec_sc_win_rec.sdc`` since ``7ae86cc``, which gives the pass state and the slot table 100 ps of input delay, because they come from registers, and the commit bits 1,783 ps, as the commit stages' budget leaves them.
+
+.. list-table:: Parts changed after ``325ef47`` (``make synth-<module>``)
+   :header-rows: 1
+
+   * - Module
+     - Commit
+     - Cells
+     - Flops
+     - Area (um2)
+     - Slack, estimate (ps)
+     - Wall time
+     - Peak memory (GiB)
+   * - ``bfec_sc_win_rec``
+     - ``7ae86cc``
+     - 129,015
+     - 10,438
+     - 17,889
+     - -16 (``i_q_last`` to ``o_feed``)
+     - 2 min 49 s
+     - 1.11
+   * - ``bfec_sc_win_mem``
+     - ``64006b1``
+     - 453,808
+     - 15
+     - 402,193
+     - 30
+     - 11 min 34 s
+     - 2.84
+
+In the records part the commit bits into its ring keep 51 ps and the reliability lookup 90 ps, and the registers that now feed the block memory are not among the 200 latest endpoints on the ideal clock. The latest path of the block memory runs from ``i_rmw_codes`` to a macro enable through the OR of the 48 positions of a lane, which synthesis chains for area while the unit budget leaves it time. With 150 ps of setup uncertainty instead of 50 ps (a constraint outside the repository, as for the commit stages in the window's architecture notes) the block memory meets the clock with 42 ps beyond the 100 ps kept.
 
 The inner decoder's sub-module tops (``bfec_ldpc_cnu``, ``bfec_ldpc_layer`` with ``LAYER=0``, ``bfec_ldpc_codeword``) are in ``syn/modules.mk`` too. ``bfec_ldpc_codeword`` and the check-node tree with its extra register stage did not exist at ``cf9b300``, so these were built from commit ``da9d0d1`` with this flow, and the figures below describe that commit. Two small changes of the decoder came after it (the odd tree node and the last message-delay stage).
 

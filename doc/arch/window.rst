@@ -22,7 +22,7 @@ Files
    * - ``bfec_sc_win_syn.sv``
      - syndrome store, decoder read buses, handoff writes
    * - ``bfec_sc_win_rec.sv``
-     - stripe records of decoder results, reliability lookup, veto
+     - stripe records of decoder results, reliability lookup, veto, data-plane access record
    * - ``bfec_sc_win_commit.sv``
      - deltas, queue room, stale rule, commit decision, events
    * - ``bfec_sc_win_track.sv``
@@ -30,7 +30,7 @@ Files
    * - ``bfec_sc_win_dq.sv``
      - merging delta queues, one per syndrome bank
    * - ``bfec_sc_win_flip.sv``
-     - flip masks of a stripe
+     - flip masks of a stripe, built inside the block memory
    * - ``bfec_sc_win_mem.sv``
      - 224 block-memory macros and their access schedule
    * - ``bfec_sc_win_drain.sv``
@@ -39,7 +39,7 @@ Files
 Reset and block strobes
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The window takes its reset and the handoff's block strobes as several copies of one signal, each from its own flop in the sending unit, so that no single net crosses into the window with hundreds of loads. All copies of a signal carry the same value in every cycle, and an assertion checks this.
+The window takes its reset and the handoff's block strobes as several copies of one signal, each from its own flop in the sending unit, so that no single net crosses into the window with hundreds of loads. All copies of a signal carry the same value in every cycle. Assertions check the reset copies against each other in every cycle after the first, reset or not, and the strobe copies while the window is out of reset.
 
 .. list-table::
    :header-rows: 1
@@ -149,6 +149,26 @@ Memory schedule
 
 Each stripe event opens a window of three cycles at ``e(w) + 14``: the reliability plane of stripe ``w`` is read, then the data plane of the tiles that stripe ``w-2`` flips is read and written back with the flips XORed in. Since ``e(w+1) - e(w)`` is 3 or 4, windows never overlap and a bank sees at most three accesses per window. The data write of a stripe precedes the next stripe's data read, which covers the tiles shared at the half boundary: tile ``(0, 31)`` of ``B(j-1)``, for example, is written by stripe 31 of set ``j`` and then by stripe 0 of set ``j-1`` one window later. The reliability plane is never written by the window, and its lookup uses the macro outputs in the cycle after the read.
 
+The data-plane access is driven from registers of the records part. In the cycle before the data read of stripe ``w - 2`` the records part takes that stripe's record out of its ring and holds it through the write:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Contents
+   * - ``rmw_hit_r``
+     - for each slot, the lane and side that own it (side 0 the row tiles of ``B(i)``, side 1 the column tiles of ``B(i-1)``), from the stripe's set offset and the slot table
+   * - ``rmw_cand_r``, ``rmw_live_r``
+     - for each code, whether it is a candidate, and for each position, whether the code was issued with at least that many positions
+   * - ``rmw_pos_r``
+     - for each position, its side, its bank (the tile index turned by ``s``) and its bit in the tile
+   * - ``rmw_sel_r``
+     - the ring entry of the stripe, one-hot
+   * - ``rmw_s_r``, ``rmw_rd_r``, ``rmw_wr_r``
+     - the stripe's ``s`` and the read and write strobes
+
+The last codes of stripe ``w - 2`` can be decided as late as the cycle of its data read, so their commit bits stay in the ring, and ``rmw_sel_r`` picks them with one AND-OR level. The block memory expands the held record into the tiles to read, the tiles to write and the flip masks (``bfec_sc_win_flip``). A macro that a flip access owns takes the flip address and, as write data, its read data XORed with the mask of its lane and side, whether it writes or not. The flip decode therefore drives only the macro enables and not the select of the 256 data bits. No access moves to another cycle.
+
 Commit rule
 ~~~~~~~~~~~
 
@@ -251,7 +271,7 @@ The decision of ``c`` reads the queue as it stands at the start of ``c``, writte
 
 - the issue registers, the pass state and the replay list of the schedule,
 - the decoder valid pipeline and the syndrome store's read valid bits,
-- the stripe events of the records, so no feed leaves them until a new pass reaches ``τ = 19``,
+- the stripe events of the records, so no feed leaves them until a new pass reaches ``τ = 19``, and the strobes, slot owners and ring entry of the data-plane access record,
 - the valid and candidate bits of the first two commit stages, the one-hot bank bits and pair compares that carry a valid bit, the registered commit bits, the marks, the ``a`` count and the first room step, which restart as if no input were in flight,
 - the event registers of the commit stages,
 - the tracker's stale bits, the valid bits of the queue's input stage and of its entries,
@@ -314,7 +334,7 @@ The tracker's properties are concurrent assertions in the RTL:
 - every delta of a committing decode has a queue input, and no queue input carries a delta of a decode that did not commit (``a_no_partial_commit``, ``a_refused_whole``),
 - no stale decode commits, and no decode commits while a delta for its code is in a queue entry (``a_no_stale_commit``, ``a_commit_not_queued``). The proof's property of that name also covers the queue's input stage and the queue inputs of the decision of the cycle before,
 - a queue never overflows and keeps its entries contiguous (``a_no_overflow``, ``a_contiguous``),
-- every flip write goes to the tile read in the cycle before, and no macro takes two accesses in a cycle (``a_flip_on_read_tile``, ``a_one_access``).
+- every flip write goes to the tile read in the cycle before, no macro takes two accesses in a cycle, and no slot has two owners in a data-plane access (``a_flip_on_read_tile``, ``a_one_access``, ``a_one_owner``).
 
 ``make formal-window`` proves the lost-update freedom of a delta queue with SymbiYosys by k-induction of depth 12 (``smtbmc`` with Yices), which makes the proof unbounded: with four target codes and the room condition that the commit stage guarantees, the store plus the entries pending in the queue and its input stage always equals the XOR of every delta pushed, each target has at most one entry, and the queue never overflows. Values are restricted to one bit, which stands for all 33 because the queue never looks at them. The same harness runs in the simulator with random deltas (``test-window-dqprops``).
 
@@ -577,3 +597,64 @@ Under the unit budget alone, 40% of the period on every port (``syn/bfec.sdc`` w
 
 All figures are by the estimate, in ps. The register-to-register part of the second attempt's decision path is not listed apart from the paths through the slot table.
 The serial merge had 50 levels and -645 ps on the ideal clock. The issue register removes the schedule's issue logic from the drain's syndrome read, which had 1 ps by the estimate. That path crosses modules and has not been timed since.
+
+Timing of the data-plane access
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Up to ``325ef47`` the stripe event picked the record of a stripe out of the ring, the window top turned it into flip masks, and the block memory compared the lane slots and tested each mask against zero before it selected the write data. The window top, synthesized with its parts as black boxes, missed the clock by 188 ps on this crossing, and the full design linked from its unit netlists missed by 1,315 ps with an ideal clock (implementation notes, section "Full design"). Since ``64006b1`` the memory schedule described above takes the record from registers, and the window top has no logic on the crossing. The pass launch then showed as the latest path between parts (8 ps), and ``7d6b20d`` picks the launch context by the pending done alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Commit
+     - Cells
+     - Flops
+     - Estimate (ps)
+     - Latest path
+   * - window top (``make synth-bfec_sc_window``)
+     - ``325ef47``
+     - 67,616
+     - 4,027
+     - -188
+     - ``u_rec/o_rmw_lanes`` to ``u_mem/i_col_read``
+   * -
+     - ``64006b1``
+     - 8,542
+     - 4,027
+     - 8
+     - ``u_sched/o_busy`` to ``u_sched/i_set_valid``
+   * -
+     - ``7d6b20d``
+     - 8,542
+     - 4,027
+     - 144
+     - ``u_commit/o_ev_flips`` to ``o_ev_flips``, between parts ``u_rec/o_rel_lanes`` to ``u_mem/i_rel_lane`` (166)
+   * - records part (``make synth-bfec_sc_win_rec``)
+     - ``325ef47``, unit budget
+     - 129,051
+     - 9,324
+     - -520
+     - ``i_tau`` to ``o_feed``
+   * -
+     - ``7ae86cc``, ``syn/bfec_sc_win_rec.sdc``
+     - 129,015
+     - 10,438
+     - -16
+     - ``i_q_last`` to ``o_feed``
+   * - block memory (``make synth-bfec_sc_win_mem``)
+     - ``325ef47``
+     - 451,365
+     - 15
+     - 0
+     - ``i_rmw_lane`` to the write data of a macro
+   * -
+     - ``64006b1``
+     - 453,808
+     - 15
+     - 30
+     - ``i_rmw_codes`` to the enable of a macro
+
+Every figure is synthesis's estimate at the slow corner. Paths into or out of a part take the unit port budget unless the part has a constraints file of its own. The records part has one since ``7ae86cc``, because its path from ``i_tau`` to the commit stages missed by 520 ps under the unit budget and synthesis then relaxed the whole part. Inside the window ``i_tau`` comes from a register of the schedule. ``i_q_last`` does not, and it keeps the unit budget.
+
+In the records part at ``7ae86cc`` the latest register-to-register path is the reliability lookup into the ring (90 ps), and the commit bits into the ring keep 51 ps with the 300 ps that the commit stages leave them. The registers of the access record are not among the 200 latest endpoints on the ideal clock. In the block memory the latest path is the 48-term OR behind each macro enable, which synthesis builds as a chain for area while the unit budget leaves it time. Synthesized at ``64006b1`` with 150 ps of setup uncertainty instead of 50 ps, from a constraint kept outside the repository and so without a make target of its own, the block memory still meets the clock with 42 ps beyond the 100 ps kept, at 453,581 cells. Against ``325ef47`` the records part has 1,114 more flops and 36 fewer cells, the block memory 2,443 more cells and the window top 59,074 fewer. The flip masks of the window top turned every position by ``s`` at a variable index, and the records part now adds ``s`` to each position once, when it loads the record.
