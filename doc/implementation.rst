@@ -846,6 +846,8 @@ The run is four-state from unknown flops and RAM words, with the reset of 8 cycl
 
 The table describes the netlists of ``202d781``. On the netlists of ``325ef47``, which hold the lane-field fix below, the two cases that failed were run again after ``make synth``. ``make gls-unit-noise-free-bfec_sc_win_mem`` passed in 1 min 16 s and 2.5 GB, and ``make gls-unit-noise-free-bfec_sc_window`` (2,101,812 cells) in 1 min 59 s and 6.6 GB. In both, four frames came out in order and matched the model in all 4,002 checks, and the control outputs were known in all 3,017 cycles out of reset. Their lines were taken out of ``dv/known_failures.txt``.
 
+The block memory of ``64006b1`` takes its flip access from the access record of the records part, whose strobes and slot owners are reset. Its netlist, synthesized with 150 ps of setup uncertainty (see Sub-module tops), passed ``make gls-unit-noise-free-bfec_sc_win_mem`` in 1 min 7 s and 2.3 GiB: four frames came out in order and matched the model in all 4,002 checks, and the control outputs were known in all 3,017 cycles out of reset. The netlist of the plain run was not simulated.
+
 Unknown data from the block memory
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
