@@ -199,6 +199,8 @@ Every unit meets the clock by the estimate, ``bfec_rx_out`` and ``bfec_bch_dec``
      - ``bfec_ldpc_dec.sv`` line 34 to ``bfec_ldpc_cnu.sv`` line 91, the valid pipeline to a check-node input register
      - 241 (estimate)
 
+The window row describes ``325ef47``. Since ``7d6b20d`` the window top meets the clock with 144 ps by its estimate, and the crossing in that row has no logic in the window top (see Full design).
+
 The check-node tree, which missed by 278 ps with an ideal clock at ``cf9b300``, now keeps 392 ps, so the inner decoder is no longer the risk it was. The largest risk left is the window, whose parts are built alone for port budgets that paths between them cannot meet (see Sub-module tops).
 
 Full design
