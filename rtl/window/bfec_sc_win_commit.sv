@@ -503,8 +503,15 @@ module bfec_sc_win_commit
     end
   end
 
+  // The decision in the cycle after a reset has every valid and candidate bit clear, so its
+  // events are zero. The event registers are held at zero for that cycle as well, because in a
+  // four-state run of the netlist the unknown stage registers without reset still reach them.
+  logic after_rst_r;
+
+  always_ff @(posedge i_clk) after_rst_r <= !i_rst_n;
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || after_rst_r) begin
       o_ev_flips <= '0;
       o_ev_veto <= '0;
       o_ev_stale <= '0;
