@@ -277,7 +277,7 @@ The decision of ``c`` reads the queue as it stands at the start of ``c``, writte
 - the tracker's stale bits, the valid bits of the queue's input stage and of its entries,
 - the store's valid flags and the held row syndrome of each bank, while the block indices restart at 0.
 
-The queue count is the number of valid entries, so it is zero after reset with them. In the reset cycle the event ports still show the decisions of the cycle before, although their deltas and flips are dropped. From the next cycle they are zero, and nothing of the decision made in the reset cycle is shown. Both write ports of the store set the flag of the entry they write, and a write into an entry with a clear flag takes the written value alone.
+The queue count is the number of valid entries, so it is zero after reset with them. In the reset cycle the event ports still show the decisions of the cycle before, although their deltas and flips are dropped. From the next cycle they are zero, and nothing of the decision made in the reset cycle is shown. The event registers are also held at zero in the cycle after a reset, whose decision has every valid and candidate bit clear and so no events. This keeps the unknown stage registers without reset away from the event ports in a four-state run of the netlist. Both write ports of the store set the flag of the entry they write, and a write into an entry with a clear flag takes the written value alone.
 
 A decode in flight at reset therefore never commits, and no delta or flip of the cut pass reaches a slot that the new stream reuses.
 
