@@ -529,7 +529,7 @@ The group stage and the queue merge run from register to register inside their p
      - not listed
      - 3
 
-"Not listed" means that the path is not among the 200 latest endpoints that the ideal-clock report gives. The queues have not changed since ``81b560f``.
+"Not listed" means that the path is not among the 200 latest endpoints that the ideal-clock report gives. The queues have not changed since ``81b560f``. At ``4beddbc``, which builds the one-hot target banks from the first-stage targets and holds the event registers at zero in the cycle after a reset, ``make synth-bfec_sc_win_commit`` gives 263,762 cells and 14,777 flops. The decision path keeps 15 ps by the estimate to ``o_commit`` and 26 ps to the flip event, and the worst ideal-clock slack is -199 ps. Neither change adds a gate to the decision path.
 
 .. list-table::
    :header-rows: 1
