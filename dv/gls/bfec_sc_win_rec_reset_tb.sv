@@ -10,6 +10,7 @@ module bfec_sc_win_rec_reset_tb;
   logic busy;
   logic [TAU_W-1:0] tau;
   logic [Q_W-1:0] q_last;
+  slot_t [PASS_SETS+1:0] slot_tab;
   logic stripe_valid;
   logic [DECODERS-1:0] dec_valid;
   logic [DEC_LANES-1:0][LANE_CODES-1:0] commit;
@@ -19,6 +20,7 @@ module bfec_sc_win_rec_reset_tb;
   logic rel_rd;
   logic rmw_rd;
   logic rmw_wr;
+  logic [WIN_SLOTS-1:0][DEC_LANES-1:0][SIDES-1:0] rmw_hit;
 
   // IDLE INPUTS
   // The schedule's cycle and last stripe are known out of reset, at values the documents
@@ -38,12 +40,20 @@ module bfec_sc_win_rec_reset_tb;
   assign dec_valid = idle ? '0 : 'x;
   assign commit = idle ? '0 : 'x;
 
+  // The slot table comes from block indices that restart at 0.
+  always_comb begin
+    for (int unsigned set = 0; set < PASS_SETS + 2; set++) begin
+      slot_tab[set] = idle ? slot_t'(set) : 'x;
+    end
+  end
+
   bfec_sc_win_rec u_dut (
       .i_clk(clk),
       .i_rst_n(rst_n),
       .i_busy(busy),
       .i_tau(tau),
       .i_q_last(q_last),
+      .i_slot_tab(slot_tab),
       .i_stripe_valid(stripe_valid),
       .i_stripe(),
       .i_dec_valid(dec_valid),
@@ -57,13 +67,15 @@ module bfec_sc_win_rec_reset_tb;
       .o_rel_lanes(),
       .o_rmw_rd(rmw_rd),
       .o_rmw_wr(rmw_wr),
-      .o_rmw_lanes(),
+      .o_rmw_hit(rmw_hit),
+      .o_rmw_s(),
       .o_rmw_codes()
   );
 
   // CONTROL OUTPUTS
   // The commit stages read the valid and candidate bits of a feed as control, and the rest
-  // of it as data. Lanes and flip codes count only under the memory strobes. The feeds
+  // of it as data. The slot owners of the access record drive the memory's macro enables, and
+  // the stripe, lanes and flip codes count only under the memory strobes. The feeds
   // follow the schedule's cycle within the cycle, and the schedule is in reset as well, so
   // the inputs are idle from the last cycle of reset.
   always_comb begin
@@ -76,14 +88,14 @@ module bfec_sc_win_rec_reset_tb;
   end
 
   bfec_gls_reset_check #(
-      .WIDTH(3 + 2 * DECODERS),
-      .NAMES("rel_rd rmw_rd rmw_wr feed_valid feed_cand"),
+      .WIDTH(3 + $bits(rmw_hit) + 2 * DECODERS),
+      .NAMES("rel_rd rmw_rd rmw_wr rmw_hit feed_valid feed_cand"),
       .IDLE_IN_RESET(1)
   ) u_check (
       .o_clk(clk),
       .o_rst_n(rst_n),
       .o_idle(idle),
-      .i_control({rel_rd, rmw_rd, rmw_wr, feed_valid, feed_cand})
+      .i_control({rel_rd, rmw_rd, rmw_wr, rmw_hit, feed_valid, feed_cand})
   );
 
 endmodule
