@@ -830,11 +830,11 @@ The commit stages take the candidate bit of a feed as control without its valid 
      - Make target
    * - ``bfec_sc_win_sched``
      - synthesized, 6,197 cells
-     - ``48fc047``
+     - ``75b9657``
      - 33
      - 4 + 16, 8 + 1 + 16
      - pass
-     - 0.2 s, 82 MB
+     - 0.3 s, 86 MB
      - ``make gls-reset-bfec_sc_win_sched``
    * -
      - routed, 6,824 cells
@@ -853,14 +853,22 @@ The commit stages take the candidate bit of a feed as control without its valid 
      - 10.6 s, 1.4 GB
      - ``make gls-reset-bfec_sc_win_syn``
    * - ``bfec_sc_win_rec``
-     - synthesized, 129,051 cells
-     - ``48fc047``
+     - synthesized, 129,015 cells
+     - ``75b9657``
      - 33
      - 4 + 16, 8 + 1 + 16
      - pass
-     - 1.7 s, 258 MB
+     - 1.0 s, 259 MB
      - ``make gls-reset-bfec_sc_win_rec``
    * - ``bfec_sc_win_commit``
+     - synthesized, 263,762 cells
+     - ``75b9657``
+     - 33
+     - 4 + 16, 8 + 1 + 16
+     - pass
+     - 3.7 s, 494 MB
+     - ``make gls-reset-bfec_sc_win_commit``
+   * -
      - synthesized, 264,308 cells
      - ``48fc047``
      - 33
@@ -878,19 +886,19 @@ The commit stages take the candidate bit of a feed as control without its valid 
      - ``make gls-reset-routed-bfec_sc_win_commit``
    * - ``bfec_sc_win_track``
      - synthesized, 150,126 cells
-     - ``48fc047``
+     - ``75b9657``
      - 33
      - 4 + 16, 8 + 1 + 16
      - pass
-     - 2.4 s, 318 MB
+     - 2.3 s, 328 MB
      - ``make gls-reset-bfec_sc_win_track``
    * - ``bfec_sc_win_dq``
      - synthesized, 100,866 cells
-     - ``48fc047``
+     - ``75b9657``
      - 33
      - 4 + 16, 8 + 1 + 16
      - pass
-     - 1.2 s, 257 MB
+     - 1.6 s, 278 MB
      - ``make gls-reset-bfec_sc_win_dq``
    * -
      - routed, 169,433 cells
@@ -902,11 +910,11 @@ The commit stages take the candidate bit of a feed as control without its valid 
      - ``make gls-reset-routed-bfec_sc_win_dq``
    * - ``bfec_sc_win_drain``
      - synthesized, 65,533 cells
-     - ``48fc047``
+     - ``75b9657``
      - 33
      - 4 + 16, 8 + 1 + 16
      - pass
-     - 0.7 s, 192 MB
+     - 1.1 s, 206 MB
      - ``make gls-reset-bfec_sc_win_drain``
    * -
      - routed, 82,423 cells
@@ -951,13 +959,13 @@ The commit stages take the candidate bit of a feed as control without its valid 
 
 For the window parts the cycles are the four reset cycles and 16 checked cycles of the first reset, then eight cycles of unknown inputs, the one-cycle reset and its 16 checked cycles. For the decoder modules they are the unknown cycles, the fill and the checked cycles. ``make synth-bfec_sc_win_syn`` built the syndrome store in 5 min 42 s with a peak of 4.7 GB, in the small lane with ``SYN_THREADS=4``. Its estimate missed the clock by 731 ps on a path from ``i_rd_code`` to ``o_dr_syn``, and those of the records and the tracker by 520 and 343 ps, all from an input port, which the reset check does not depend on.
 
-The commit stages fail one check, synthesized and routed. In the first cycle after the one-cycle reset, bits of ``o_ev_refused`` are unknown (two in the synthesized netlist, one in the routed one), while every other check passes. The RTL gives zero in the same bench, as the window note requires from the cycle after the reset cycle, and a reset of two cycles clears the netlist as well. A two-state run of the netlist with random start states and random known inputs gave zero events in that cycle after each of 300 one-cycle resets, so we take it for pessimism of four-state simulation rather than a fault. Probing the netlist between the reset edge and the next one shows where it comes from. The second-stage need counts and over-limit bits (``p2_need_r``, ``p2_over_x_r``) are cleared in the netlist by a first-stage condition rather than by the reset, and that condition still comes from before the reset, so they stay unknown. So do the stage registers that are not reset (``p2_stale_r``, ``p2_cross_code_r``, ``p2_mark_code_r``), and the netlist's refusal count does not mask them by the candidate bits that the reset cleared. An ``if`` with an unknown condition takes its else branch in RTL simulation, which would hide the same unknown there. The case stays in the suite and is listed in ``dv/known_failures.txt``. Until it is cleared, ``make pnr-bfec_sc_win_commit`` ends on the reset check after the equivalence check.
+``75b9657`` is this branch with the window changes of ``d2e80f0`` merged, and the syndrome store, the check-node unit and the layer stage were not synthesized again for it. At ``48fc047`` the commit stages failed one check, synthesized and routed. In the first cycle after the one-cycle reset, bits of ``o_ev_refused`` were unknown (two in the synthesized netlist, one in the routed one), while every other check passed. The RTL gave zero in the same bench, as the window note requires from the cycle after the reset cycle, and a reset of two cycles cleared the netlist as well. A two-state run of the netlist with random start states and random known inputs gave zero events in that cycle after each of 300 one-cycle resets, so we took it for pessimism of four-state simulation rather than a fault. Probing the netlist between the reset edge and the next one showed where it came from. The second-stage need counts and over-limit bits (``p2_need_r``, ``p2_over_x_r``) are cleared in the netlist by a first-stage condition rather than by the reset, and that condition still came from before the reset, so they stayed unknown. So did the stage registers that are not reset (``p2_stale_r``, ``p2_cross_code_r``, ``p2_mark_code_r``), and the netlist's refusal count did not mask them by the candidate bits that the reset cleared. An ``if`` with an unknown condition takes its else branch in RTL simulation, which would hide the same unknown there.
 
-Commit ``4beddbc`` of the window holds the four event registers at zero in the cycle after a reset as well, so the unknown stage-2 registers no longer reach them in the first decision after it. Its commit stages, synthesized from that commit (263,762 cells) and read with ``GLS_NETLIST_DIR``, pass all 33 checks in 3.0 s and 434 MB, and the copy with the first stage's reset broken fails 4 of 33. That change is not on this branch, and the table above describes ``48fc047``.
+Commit ``4beddbc`` of the window holds the four event registers at zero in the cycle after a reset as well, so the unknown stage-2 registers no longer reach them in the first decision after it. The commit stages synthesized at ``75b9657`` pass all 33 checks. The routed commit stages describe ``48fc047`` and must be laid out again to show the change on a routed netlist. Until then ``make pnr-bfec_sc_win_commit`` of that layout would end on the reset check after the equivalence check.
 
 The routed schedule, delta queues, commit stages, check-node unit and layer stage are layouts of ``make pnr-<module>`` from the RTL of ``48fc047`` in another build (the queues and commit stages with the port budgets of ``ea392cb`` and ``edc7dec``), which met both corners and were proved equal to their RTL. They were checked in place with ``GLS_PNR_BUILD``. The layout folder of the drain's second attempt (``a83832a``, drain RTL as in ``325ef47`` and ``48fc047``) no longer holds ``6_final.v``, but the equivalence step's copy of it (``eq/in/net.v``) was kept. That copy was placed where ``GLS_PNR_BUILD`` expects the routed netlist and checked. The other parts have not been laid out. Every netlist here is well under a million cells and ran outside the large lane.
 
-To show that each bench can fail, a copy of each synthesized netlist had one register's reset tied off: the reset input of the gate in front of each flop of that register was tied to its inactive value. The decoder modules have no reset, so there one register was kept from loading instead. These are deliberate test bugs, and the copies are not committed.
+To show that each bench can fail, a copy of each synthesized netlist (the window parts at ``75b9657``, the syndrome store and decoder modules at ``48fc047``) had one register's reset tied off: the reset input of the gate in front of each flop of that register was tied to its inactive value. The decoder modules have no reset, so there one register was kept from loading instead. These are deliberate test bugs, and the copies are not committed.
 
 .. list-table:: Reset checks on netlist copies with one reset broken
    :header-rows: 1
@@ -972,11 +980,11 @@ To show that each bench can fail, a copy of each synthesized netlist had one reg
      - ``hold_r``, 85
      - fail, 33 of 33 checks
    * - ``bfec_sc_win_rec``
-     - ``ev_valid_r``, 16
-     - fail, 25 of 33 checks (the three memory strobes unknown)
+     - ``ev_valid_r``, 15
+     - fail, 29 of 33 checks (the three memory strobes unknown)
    * - ``bfec_sc_win_commit``
      - ``p1_feed_r``, 30
-     - fail, 4 of 33 checks (decisions and event counts unknown in the first two cycles after each reset, one of them the check the netlist itself fails)
+     - fail, 4 of 33 checks (decisions and event counts unknown in the first two cycles after each reset)
    * - ``bfec_sc_win_track``
      - ``bit_r``, 2,048
      - fail, 33 of 33 checks (every query bit unknown)
