@@ -1108,6 +1108,8 @@ The commit stages and the delta queues run the case as well. One assertion of ``
      - 1 min 19 s, 1.9 GB
      - ``make gls-unit-noise-free-bfec_sc_win_dq``
 
+On the netlists of ``75b9657``, after the window merge, both passed again with the same counts: the commit stages (263,762 cells) in 1 min 45 s and 1.8 GB, and the queues in 1 min 31 s and 2.1 GB.
+
 Unknown data from the block memory
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
