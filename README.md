@@ -61,7 +61,7 @@ Each figure names the make target that measured it. The accuracy figures come fr
 
 The default suite runs these top-level cases over 40 frames.
 
-Synthesis, layout and equivalence results are in `doc/implementation.rst`, each with the commit it describes. `bfec_regs`, `bfec_bch_dec`, `bfec_outer_dec`, `bfec_rx_out`, `bfec_tx` and `bfec_handoff` were routed whole at both corners with no negative setup or hold slack, no unrouted net and no router DRC violation, and each routed netlist was proved equal to its RTL (`make pnr-<unit>`, `make eq-<unit>`). Sub-modules of the window and the inner decoder are synthesized and laid out as tops with parameters from `syn/modules.mk` (`make pnr-<module>`), and one check-node unit and one layer stage of the inner decoder and the window's drain are routed clean and proved equal. The synthesized netlist of every unit, the routed ones of `bfec_regs`, `bfec_bch_dec`, `bfec_rx_out`, `bfec_tx` and `bfec_handoff`, and the linked netlist of the whole design leave reset with every control output known when started from unknown state (`make gls-reset-<unit>`, `make gls-reset-bfec_top`). So do the synthesized netlists of the seven window parts that have control outputs, and the routed schedule, tracker, delta queues, commit stages and drain (`make gls-reset-<module>`, `make gls-reset-routed-<module>`). The reset check also applies a one-cycle reset after unknown inputs. There the commit stages' netlists of `48fc047` showed refusal-count bits unknown for one cycle, which the commit stages' change of `4beddbc` cleared on a new synthesis. Their routed netlist predates that change. The check-node unit and layer stage of the inner decoder, which have no reset, leave every output known once the first word has passed, synthesized and routed (`make gls-reset-<module>`, `make gls-reset-routed-<module>`). `make synth` synthesizes every unit alone and times `bfec_top` linked over their netlists, and the linked netlist runs the top-level noise-free case from unknown state (`make gls-top-noise-free`). The framer's lock hysteresis and the delta queues' freedom from lost updates are proved without a depth bound by `make formal`, and the commit stages with the queues to a depth of 8 cycles. `make mutants` applies 30 one-line RTL faults to copies of the design, each against its own test.
+Synthesis, layout and equivalence results are in `doc/implementation.rst`, each with the commit it describes. `bfec_regs`, `bfec_bch_dec`, `bfec_outer_dec`, `bfec_rx_out`, `bfec_tx` and `bfec_handoff` were routed whole at both corners with no negative setup or hold slack, no unrouted net and no router DRC violation, and each routed netlist was proved equal to its RTL (`make pnr-<unit>`, `make eq-<unit>`). Sub-modules of the window and the inner decoder are synthesized and laid out as tops with parameters from `syn/modules.mk` (`make pnr-<module>`), and one check-node unit and one layer stage of the inner decoder and the window's drain are routed clean and proved equal. The synthesized netlist of every unit, the routed ones of `bfec_regs`, `bfec_bch_dec`, `bfec_rx_out`, `bfec_tx` and `bfec_handoff`, and the linked netlist of the whole design leave reset with every control output known when started from unknown state (`make gls-reset-<unit>`, `make gls-reset-bfec_top`). So do the synthesized netlists of the seven window parts that have control outputs, and the routed schedule, records, tracker, delta queues, commit stages and drain (`make gls-reset-<module>`, `make gls-reset-routed-<module>`). The reset check also applies a one-cycle reset after unknown inputs. There the commit stages' netlists of `48fc047` showed refusal-count bits unknown for one cycle, which the commit stages' change of `4beddbc` cleared on a new synthesis. Their routed netlist predates that change. The check-node unit and layer stage of the inner decoder, which have no reset, leave every output known once the first word has passed, synthesized and routed (`make gls-reset-<module>`, `make gls-reset-routed-<module>`). `make synth` synthesizes every unit alone and times `bfec_top` linked over their netlists, and the linked netlist runs the top-level noise-free case from unknown state (`make gls-top-noise-free`). The framer's lock hysteresis and the delta queues' freedom from lost updates are proved without a depth bound by `make formal`, and the commit stages with the queues to a depth of 8 cycles. `make mutants` applies 30 one-line RTL faults to copies of the design, each against its own test.
 
 ## Known issues
 
