@@ -979,7 +979,7 @@ For the window parts the cycles are the four reset cycles and 16 checked cycles 
 
 Commit ``4beddbc`` of the window holds the four event registers at zero in the cycle after a reset as well, so the unknown stage-2 registers no longer reach them in the first decision after it. The commit stages synthesized at ``75b9657`` pass all 33 checks. The routed commit stages describe ``48fc047`` and must be laid out again to show the change on a routed netlist. Until then ``make pnr-bfec_sc_win_commit`` of that layout would end on the reset check after the equivalence check.
 
-The routed schedule, delta queues, commit stages, check-node unit and layer stage are layouts of ``make pnr-<module>`` from the RTL of ``48fc047`` in another build (the queues and commit stages with the port budgets of ``ea392cb`` and ``edc7dec``), and the tracker one from ``d2e80f0``, whose tracker RTL is that of ``48fc047``. All met both corners and were proved equal to their RTL. The records part was routed from ``d2e80f0`` too and checked as soon as its netlist was written, before its timing and equivalence results were reported. They were checked in place with ``GLS_PNR_BUILD``. The layout folder of the drain's second attempt (``a83832a``, drain RTL as in ``325ef47`` and ``48fc047``) no longer holds ``6_final.v``, but the equivalence step's copy of it (``eq/in/net.v``) was kept. That copy was placed where ``GLS_PNR_BUILD`` expects the routed netlist and checked. The other parts have not been laid out. Every netlist here is well under a million cells and ran outside the large lane.
+The routed schedule, delta queues, commit stages, check-node unit and layer stage are layouts of ``make pnr-<module>`` from the RTL of ``48fc047`` in another build (the queues and commit stages with the port budgets of ``ea392cb`` and ``edc7dec``), and the tracker one from ``d2e80f0``, whose tracker RTL is that of ``48fc047``. All met both corners and were proved equal to their RTL. The records part was routed from ``d2e80f0`` too, with no unrouted net and no router DRC violation, but it misses setup at the slow corner by 155.4 ps, so its equivalence check was not run. Its reset check does not depend on timing. They were checked in place with ``GLS_PNR_BUILD``. The layout folder of the drain's second attempt (``a83832a``, drain RTL as in ``325ef47`` and ``48fc047``) no longer holds ``6_final.v``, but the equivalence step's copy of it (``eq/in/net.v``) was kept. That copy was placed where ``GLS_PNR_BUILD`` expects the routed netlist and checked. The other parts have not been laid out. Every netlist here is well under a million cells and ran outside the large lane.
 
 To show that each bench can fail, a copy of each synthesized netlist (the window parts at ``75b9657``, the syndrome store and decoder modules at ``48fc047``) had one register's reset tied off: the reset input of the gate in front of each flop of that register was tied to its inactive value. The decoder modules have no reset, so there one register was kept from loading instead. These are deliberate test bugs, and the copies are not committed.
 
