@@ -663,7 +663,7 @@ Sub-modules are laid out by ``make pnr-<module>`` with the same config and const
 
 ``bfec_sc_win_drain`` misses hold at both corners on about 8,000 endpoints, by up to 53 ps, in the table's attempt from commit ``cf9b300``. Each is a path from an input port, which the constraints give a minimum delay of 20 ps, through a few gates into a row register whose clock arrives 140 ps (BC) or 218 ps (WC) after the ideal edge. Hold repair inserted 16,684 buffers at the clock tree stage and stopped at its buffer limit. The input budget assumes an ideal clock at the launching neighbour, while the router measures a propagated clock at the capturing register, so a block whose inputs feed registers almost directly misses hold by about its clock insertion delay. Equivalence and the reset check were not run on the drain, because ``make pnr-<module>`` stops at the failed slack check.
 
-Inside the window every drain input is launched by a block memory macro or a register on the same clock tree as the drain's rows. For the second attempt ``syn/bfec_sc_win_drain.sdc`` is therefore read after ``syn/bfec.sdc`` for the drain alone, by synthesis and layout. It gives every input a minimum delay of 120 ps, the smaller insertion delay of the first attempt less 20 ps for skew between branches. The units keep their constraints and port budgets. Synthesis does not time hold, so the drain netlist was kept and not synthesized again for this file. The second attempt was laid out from commit ``a83832a`` (the drain's RTL is that of ``325ef47``) by ``make pnr-bfec_sc_win_drain PNR_CORES=8`` with the machine to itself. It met setup and hold at both corners with no unrouted net and no router DRC violation, and its routed netlist was proved equal to its RTL. It took 3 min 51 s from synthesis to the equivalence verdict and peaked at 2.0 GB, against 36 min 42 s for the first attempt, whose hold repair had inserted 16,684 buffers. The reset check is run by ``make pnr-<unit>`` for units only, so it was not run on the drain.
+Inside the window every drain input is launched by a block memory macro or a register on the same clock tree as the drain's rows. For the second attempt ``syn/bfec_sc_win_drain.sdc`` is therefore read after ``syn/bfec.sdc`` for the drain alone, by synthesis and layout. It gives every input a minimum delay of 120 ps, the smaller insertion delay of the first attempt less 20 ps for skew between branches. The units keep their constraints and port budgets. Synthesis does not time hold, so the drain netlist was kept and not synthesized again for this file. The second attempt was laid out from commit ``a83832a`` (the drain's RTL is that of ``325ef47``) by ``make pnr-bfec_sc_win_drain PNR_CORES=8`` with the machine to itself. It met setup and hold at both corners with no unrouted net and no router DRC violation, and its routed netlist was proved equal to its RTL. It took 3 min 51 s from synthesis to the equivalence verdict and peaked at 2.0 GB, against 36 min 42 s for the first attempt, whose hold repair had inserted 16,684 buffers. ``make pnr-<unit>`` then ran the reset check for units only. It was run later on the copy of the routed netlist that the equivalence check kept (see Reset check of sub-modules).
 
 The two inner decoder sub-modules were proved equal to their RTL by the last step of ``make pnr-<module>``, ``bfec_ldpc_cnu`` in 24 s and ``bfec_ldpc_layer`` in 1 min 22 s. They were synthesized with 4,522 cells (652 flops) and 73,655 cells (10,944 flops), with 241 ps and 139 ps of slack by the estimate.
 
@@ -712,9 +712,9 @@ The synthesized netlists run in the simulator on the platform's cell models, wit
 Reset check
 ~~~~~~~~~~~
 
-``make gls-reset-<unit>`` holds ``i_rst_n`` low for four cycles with every other input unknown and checks the control outputs once. Reset is then released with the control inputs idle (valid and start strobes low, ready high, the configuration at its register reset values), while data inputs stay unknown, and the control outputs are checked in each of the next 16 cycles. A unit passes only if all 17 checks find every control output known. The benches in ``dv/gls`` share one checker (``bfec_gls_reset_check``), so each names only its ports and control outputs. ``bfec_regs`` keeps its own bench, which checks every output. ``make pnr-<unit>`` runs the same check on the routed netlist, and ``make gls-reset-routed-<unit>`` runs it alone. The checker run with no clock edge in reset fails every check on the transmit netlist, so the check can fail.
+``make gls-reset-<unit>`` holds ``i_rst_n`` low for four cycles with every other input unknown and checks the control outputs once. Reset is then released with the control inputs idle (valid and start strobes low, ready high, the configuration at its register reset values), while data inputs stay unknown, and the control outputs are checked in each of the next 16 cycles. The control inputs are then unknown for eight cycles, ``i_rst_n`` is low for a single cycle, which the interface specification makes a complete reset, and the control outputs are checked in each of the 16 cycles after it. They are not checked within that reset cycle, because a unit that takes a registered copy of the reset reaches its reset values one cycle later. A unit passes only if all 33 checks find every control output known. The benches in ``dv/gls`` share one checker (``bfec_gls_reset_check``), which drives clock and reset and checks the outputs it is given. Each bench declares only the inputs it drives idle and the control outputs it checks. Data inputs and the other outputs are left unconnected, so every data input is unknown in every cycle. ``bfec_regs`` keeps its own bench, which checks every output, after the first reset only. ``make pnr-<unit>`` runs the same check on the routed netlist, and ``make gls-reset-routed-<unit>`` runs it alone. The checker run with no clock edge in reset fails every check on the transmit netlist, so the check can fail.
 
-Before this run the handoff bench left ``i_llr_valid`` and ``i_llr`` open, and the output-stage bench left ``i_ram_en`` open. Both are now driven: the LLR valid is low once reset is released, and the RAM enable follows the reset as in ``bfec_top``.
+Before this run the handoff bench left ``i_llr_valid`` open, and the output-stage bench ``i_ram_en``. Both are now driven: the LLR valid is low once reset is released, and the RAM enable follows the reset as in ``bfec_top``.
 
 .. list-table:: Reset check from unknown state (``make gls-reset-<unit>``)
    :header-rows: 1
@@ -760,9 +760,262 @@ Before this run the handoff bench left ``i_llr_valid`` and ``i_llr`` open, and t
      - pass (joined from its parts)
      - not laid out
 
+The table describes the first reset alone (17 checks). The one-cycle reset after unknown inputs was added in ``a4125fa``. With it, ``bfec_bch_dec`` and ``bfec_outer_dec`` (synthesized from ``48fc047``) and ``bfec_rx_out``, ``bfec_handoff`` and ``bfec_framer`` (netlists of another build, read with ``GLS_NETLIST_DIR``) pass all 33 checks, and every unit bench passes on its RTL. ``bfec_tx``, ``bfec_ldpc_dec``, ``bfec_sc_window`` and ``bfec_top`` were not run again on a netlist: no transmit netlist was at hand, and the other three are over a million cells.
+
 The routed results of ``bfec_bch_dec`` and ``bfec_tx`` come from their layouts of ``cf9b300`` or earlier. Those of ``bfec_regs`` (``make pnr-bfec_regs``) and ``bfec_handoff`` (``make gls-reset-routed-bfec_handoff``, 7 s, 0.6 GB) come from their layouts of ``202d781``.
 
 ``make gls-reset-bfec_top`` runs the same check on the linked netlist (5,493,414 cells), with the eight control outputs of ``bfec_top``: ``o_rx_tvalid``, ``o_rx_tlast``, ``o_rx_tuser``, ``o_tx_tready``, ``o_line_valid``, ``o_pready``, ``o_pslverr`` and ``o_irq``. All 17 checks passed, in 56 s and 7.0 GB.
+
+Reset check of sub-modules
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The window parts are synthesized and laid out as tops of their own, so each has a reset bench in ``dv/gls`` too. ``make gls-reset-<module>`` runs it on the synthesized netlist and ``make gls-reset-routed-<module>`` on the routed one (``GLS_PNR_BUILD`` may name another build's layout folder). ``make pnr-<module>`` runs the routed check after the equivalence check, as for units. The benches share the checker, its two resets and the unconnected data ports with the unit benches, 33 checks in all.
+
+Inside the window a part's inputs come from other parts, which take the same reset. The idle inputs follow from the reset state the window note gives for the sending part:
+
+- valid, start and strobe inputs are low, and so is the valid bit of every issue, mark, queue entry and feed,
+- the candidate bit of a feed is low as well, because the commit stages read it as control (see below),
+- the slot tables hold consecutive slots from 0, as after the block indices restart at 0, and the queue counts are zero,
+- the schedule's cycle and last stripe hold one random known value for the run, since no value is given for them out of reset,
+- the tracker's queries take a new random code in every cycle, because a stale bit read at an unknown code is unknown in RTL as well.
+
+The control outputs are those that another part or the window top reads as control without a qualifier. Addresses, slots, lane fields, flip codes, syndromes and drained rows count only under a strobe or valid bit that is checked, and are left out.
+
+.. list-table:: Control outputs of the window parts
+   :header-rows: 1
+
+   * - Part
+     - Control outputs checked
+     - Reason
+   * - ``bfec_sc_win_sched``
+     - ``o_busy``, ``o_stripe_valid``, ``o_unreplayed``, the valid bit of the ten issues, ``o_tau``, ``o_q_last``
+     - issue registers and pass state, which a reset clears. The records take the cycle and last stripe as control
+   * - ``bfec_sc_win_syn``
+     - ``o_dec_valid`` (10), ``o_row_held``
+     - decoder valid pipeline and held row syndromes. ``o_dr_syn`` is data of the drain's read
+   * - ``bfec_sc_win_rec``
+     - ``o_rel_rd``, ``o_rmw_rd``, ``o_rmw_wr``, the valid and candidate bits of the ten feeds
+     - memory strobes, and the bits of a feed that the commit stages read as control
+   * - ``bfec_sc_win_commit``
+     - ``o_commit`` (10), ``o_ret_stale`` (5), the valid bit of the 30 marks and the 160 queue inputs, the four event counts
+     - decisions, replay list input, tracker marks, queue inputs and events
+   * - ``bfec_sc_win_track``
+     - ``o_query_bit`` (10)
+     - stale bits of the codes about to be decided
+   * - ``bfec_sc_win_dq``
+     - the valid bit of the 32 heads written to the store, ``o_count`` (32 x 3), ``o_query_hit`` (10)
+     - store writes, the room input of the commit stages and the tracker's read
+   * - ``bfec_sc_win_drain``
+     - ``o_mem_rd``, ``o_syn_rd``, ``o_drain_valid``
+     - read strobes and the drain valid
+
+``bfec_sc_win_mem`` has no reset bench, because it drives only macro read data and has no control output to check.
+
+The check-node unit and the layer stage of the inner decoder have no reset port and only datapath outputs. No datapath register of the inner decoder is reset, and its valid and eos shift registers are in ``bfec_ldpc_dec``, whose own reset check covers them. The decoder takes a word in the first cycle after reset, so its datapath must not depend on the unknown state it starts in. Their bench under the same targets therefore checks that instead (``bfec_gls_flush_check``). Loads and inputs are unknown for four cycles. Then every stage loads from the cycle the first word reaches it, as behind a reset, with a new random known word every cycle, and every output bit must be known in each of the 16 cycles after the first word has passed every stage (four stages, and the message register ahead of the layer stage). ``bfec_ldpc_codeword`` (about 440,000 cells) was not synthesized in this build and has no bench.
+
+The tracker's stale bit follows its query code within the cycle, and the records' feeds follow the schedule's cycle. Both benches therefore drive their idle inputs from the last cycle of each reset (``IDLE_IN_RESET`` of the checker), as the parts that send those inputs are in reset as well. With unknown inputs in every cycle of the first reset, the tracker's query bits and the records' feed valid and candidate bits were unknown in reset on the netlists, and all 16 checks after it passed. The records' RTL keeps those bits known in reset, so there the difference is pessimism of the netlist.
+
+The commit stages take the candidate bit of a feed as control without its valid bit. With every valid bit low and the candidate bits unknown, the RTL of the commit stages gave unknown decisions in 15 of the 17 checks of the first reset, and its own assertion that a commit is a candidate fails. Inside the window this holds only while the records keep the candidate bit known out of reset, which their bench checks. We left the design as it is.
+
+.. list-table:: Reset check of sub-modules from unknown state
+   :header-rows: 1
+
+   * - Part
+     - Netlist
+     - RTL commit
+     - Checks
+     - Cycles
+     - Result
+     - Time, memory
+     - Make target
+   * - ``bfec_sc_win_sched``
+     - synthesized, 6,197 cells
+     - ``75b9657``
+     - 33
+     - 4 + 16, 8 + 1 + 16
+     - pass
+     - 0.3 s, 86 MB
+     - ``make gls-reset-bfec_sc_win_sched``
+   * -
+     - routed, 6,824 cells
+     - ``48fc047``
+     - 33
+     - 4 + 16, 8 + 1 + 16
+     - pass
+     - 0.3 s, 96 MB
+     - ``make gls-reset-routed-bfec_sc_win_sched``
+   * - ``bfec_sc_win_syn``
+     - synthesized, 694,140 cells
+     - ``48fc047``
+     - 33
+     - 4 + 16, 8 + 1 + 16
+     - pass
+     - 10.6 s, 1.4 GB
+     - ``make gls-reset-bfec_sc_win_syn``
+   * - ``bfec_sc_win_rec``
+     - synthesized, 129,015 cells
+     - ``75b9657``
+     - 33
+     - 4 + 16, 8 + 1 + 16
+     - pass
+     - 1.0 s, 259 MB
+     - ``make gls-reset-bfec_sc_win_rec``
+   * -
+     - routed, 198,382 cells
+     - ``d2e80f0``
+     - 33
+     - 4 + 16, 8 + 1 + 16
+     - pass
+     - 1.3 s, 300 MB
+     - ``make gls-reset-routed-bfec_sc_win_rec``
+   * - ``bfec_sc_win_commit``
+     - synthesized, 263,762 cells
+     - ``75b9657``
+     - 33
+     - 4 + 16, 8 + 1 + 16
+     - pass
+     - 3.7 s, 494 MB
+     - ``make gls-reset-bfec_sc_win_commit``
+   * -
+     - synthesized, 264,308 cells
+     - ``48fc047``
+     - 33
+     - 4 + 16, 8 + 1 + 16
+     - fail, 1 of 33 (below)
+     - 2.5 s, 444 MB
+     - ``make gls-reset-bfec_sc_win_commit``
+   * -
+     - routed, 329,283 cells
+     - ``48fc047``
+     - 33
+     - 4 + 16, 8 + 1 + 16
+     - fail, 1 of 33 (below)
+     - 4.2 s, 484 MB
+     - ``make gls-reset-routed-bfec_sc_win_commit``
+   * - ``bfec_sc_win_track``
+     - synthesized, 150,126 cells
+     - ``75b9657``
+     - 33
+     - 4 + 16, 8 + 1 + 16
+     - pass
+     - 2.3 s, 328 MB
+     - ``make gls-reset-bfec_sc_win_track``
+   * -
+     - routed, 171,145 cells
+     - ``d2e80f0``
+     - 33
+     - 4 + 16, 8 + 1 + 16
+     - pass
+     - 2.9 s, 334 MB
+     - ``make gls-reset-routed-bfec_sc_win_track``
+   * - ``bfec_sc_win_dq``
+     - synthesized, 100,866 cells
+     - ``75b9657``
+     - 33
+     - 4 + 16, 8 + 1 + 16
+     - pass
+     - 1.6 s, 278 MB
+     - ``make gls-reset-bfec_sc_win_dq``
+   * -
+     - routed, 169,433 cells
+     - ``48fc047``
+     - 33
+     - 4 + 16, 8 + 1 + 16
+     - pass
+     - 1.8 s, 285 MB
+     - ``make gls-reset-routed-bfec_sc_win_dq``
+   * - ``bfec_sc_win_drain``
+     - synthesized, 65,533 cells
+     - ``75b9657``
+     - 33
+     - 4 + 16, 8 + 1 + 16
+     - pass
+     - 1.1 s, 206 MB
+     - ``make gls-reset-bfec_sc_win_drain``
+   * -
+     - routed, 82,423 cells
+     - ``325ef47``
+     - 33
+     - 4 + 16, 8 + 1 + 16
+     - pass
+     - 0.8 s, 223 MB
+     - ``make gls-reset-routed-bfec_sc_win_drain``
+   * - ``bfec_ldpc_cnu``
+     - synthesized, 4,522 cells
+     - ``48fc047``
+     - 16
+     - 4 + 4 + 16
+     - pass
+     - 0.4 s, 87 MB
+     - ``make gls-reset-bfec_ldpc_cnu``
+   * -
+     - routed, 5,211 cells
+     - ``48fc047``
+     - 16
+     - 4 + 4 + 16
+     - pass
+     - 0.4 s, 91 MB
+     - ``make gls-reset-routed-bfec_ldpc_cnu``
+   * - ``bfec_ldpc_layer`` (``LAYER=0``)
+     - synthesized, 75,154 cells
+     - ``48fc047``
+     - 16
+     - 4 + 5 + 16
+     - pass
+     - 2.5 s, 251 MB
+     - ``make gls-reset-bfec_ldpc_layer``
+   * -
+     - routed, 106,808 cells
+     - ``48fc047``
+     - 16
+     - 4 + 5 + 16
+     - pass
+     - 1.4 s, 270 MB
+     - ``make gls-reset-routed-bfec_ldpc_layer``
+
+For the window parts the cycles are the four reset cycles and 16 checked cycles of the first reset, then eight cycles of unknown inputs, the one-cycle reset and its 16 checked cycles. For the decoder modules they are the unknown cycles, the fill and the checked cycles. ``make synth-bfec_sc_win_syn`` built the syndrome store in 5 min 42 s with a peak of 4.7 GB, in the small lane with ``SYN_THREADS=4``. Its estimate missed the clock by 731 ps on a path from ``i_rd_code`` to ``o_dr_syn``, and those of the records and the tracker by 520 and 343 ps, all from an input port, which the reset check does not depend on.
+
+``75b9657`` is this branch with the window changes of ``d2e80f0`` merged, and the syndrome store, the check-node unit and the layer stage were not synthesized again for it. At ``48fc047`` the commit stages failed one check, synthesized and routed. In the first cycle after the one-cycle reset, bits of ``o_ev_refused`` were unknown (two in the synthesized netlist, one in the routed one), while every other check passed. The RTL gave zero in the same bench, as the window note requires from the cycle after the reset cycle, and a reset of two cycles cleared the netlist as well. A two-state run of the netlist with random start states and random known inputs gave zero events in that cycle after each of 300 one-cycle resets, so we took it for pessimism of four-state simulation rather than a fault. Probing the netlist between the reset edge and the next one showed where it came from. The second-stage need counts and over-limit bits (``p2_need_r``, ``p2_over_x_r``) are cleared in the netlist by a first-stage condition rather than by the reset, and that condition still came from before the reset, so they stayed unknown. So did the stage registers that are not reset (``p2_stale_r``, ``p2_cross_code_r``, ``p2_mark_code_r``), and the netlist's refusal count did not mask them by the candidate bits that the reset cleared. An ``if`` with an unknown condition takes its else branch in RTL simulation, which would hide the same unknown there.
+
+Commit ``4beddbc`` of the window holds the four event registers at zero in the cycle after a reset as well, so the unknown stage-2 registers no longer reach them in the first decision after it. The commit stages synthesized at ``75b9657`` pass all 33 checks. The routed commit stages describe ``48fc047`` and must be laid out again to show the change on a routed netlist. Until then ``make pnr-bfec_sc_win_commit`` of that layout would end on the reset check after the equivalence check.
+
+The routed schedule, delta queues, commit stages, check-node unit and layer stage are layouts of ``make pnr-<module>`` from the RTL of ``48fc047`` in another build (the queues and commit stages with the port budgets of ``ea392cb`` and ``edc7dec``), and the tracker one from ``d2e80f0``, whose tracker RTL is that of ``48fc047``. All met both corners and were proved equal to their RTL. The records part was routed from ``d2e80f0`` too, with no unrouted net and no router DRC violation, but it misses setup at the slow corner by 155.4 ps, so its equivalence check was not run. Its reset check does not depend on timing. They were checked in place with ``GLS_PNR_BUILD``. The layout folder of the drain's second attempt (``a83832a``, drain RTL as in ``325ef47`` and ``48fc047``) no longer holds ``6_final.v``, but the equivalence step's copy of it (``eq/in/net.v``) was kept. That copy was placed where ``GLS_PNR_BUILD`` expects the routed netlist and checked. The other parts have not been laid out. Every netlist here is well under a million cells and ran outside the large lane.
+
+To show that each bench can fail, a copy of each synthesized netlist (the window parts at ``75b9657``, the syndrome store and decoder modules at ``48fc047``) had one register's reset tied off: the reset input of the gate in front of each flop of that register was tied to its inactive value. The decoder modules have no reset, so there one register was kept from loading instead. These are deliberate test bugs, and the copies are not committed.
+
+.. list-table:: Reset checks on netlist copies with one reset broken
+   :header-rows: 1
+
+   * - Part
+     - Register, gates tied
+     - Result
+   * - ``bfec_sc_win_sched``
+     - ``busy_r``, 1
+     - fail, 33 of 33 checks (busy, stripe valid and two bits of the cycle unknown)
+   * - ``bfec_sc_win_syn``
+     - ``hold_r``, 85
+     - fail, 33 of 33 checks
+   * - ``bfec_sc_win_rec``
+     - ``ev_valid_r``, 15
+     - fail, 29 of 33 checks (the three memory strobes unknown)
+   * - ``bfec_sc_win_commit``
+     - ``p1_feed_r``, 30
+     - fail, 4 of 33 checks (decisions and event counts unknown in the first two cycles after each reset)
+   * - ``bfec_sc_win_track``
+     - ``bit_r``, 2,048
+     - fail, 33 of 33 checks (every query bit unknown)
+   * - ``bfec_sc_win_dq``
+     - ``valid_r``, 128
+     - fail, 4 of 33 checks (head valids, counts and hits unknown in the first reset and after the one-cycle reset)
+   * - ``bfec_sc_win_drain``
+     - one bit of ``a_r``, 1
+     - fail, 33 of 33 checks (``o_mem_rd`` and later ``o_syn_rd`` unknown)
+   * - ``bfec_ldpc_cnu``
+     - ``min1_r``, 5 flops whose data input was tied to their own output
+     - fail, 16 of 16 checks (118 output bits unknown)
+   * - ``bfec_ldpc_layer``
+     - ``min1_r`` of check 0, 5 flops tied the same way
+     - fail, 16 of 16 checks (119 output bits unknown)
 
 Noise-free case with one unit's netlist
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -772,7 +1025,7 @@ Noise-free case with one unit's netlist
 - six frames are sent, and the four that follow the lock are compared with the model exactly as in the RTL case,
 - with ``+known_check`` the eight control outputs of ``bfec_top`` are checked in every cycle out of reset (3,017 cycles), as in ``test-top-x-start``.
 
-The run is four-state from unknown flops and RAM words, with the reset of 8 cycles that ``test-top-x-start`` also uses. The same case runs with the top's own netlist (glue and registered resets, units in RTL) and with each window part's netlist. The commit stage and the delta queues of the window have no case of their own, because the window's assertions read their registers by hierarchical name. To show that the case can fail, one output inverter of ``o_rx_tdata[100]`` in a copy of the output-stage netlist was turned into a buffer, and every frame then differed from the model in 239 bits.
+The run is four-state from unknown flops and RAM words, with the reset of 8 cycles that ``test-top-x-start`` also uses. The same case runs with the top's own netlist (glue and registered resets, units in RTL) and with each window part's netlist. To show that the case can fail, one output inverter of ``o_rx_tdata[100]`` in a copy of the output-stage netlist was turned into a buffer, and every frame then differed from the model in 239 bits.
 
 .. list-table:: Noise-free case, one netlist in the RTL top (``make gls-unit-noise-free-<unit>``)
    :header-rows: 1
@@ -850,6 +1103,29 @@ The table describes the netlists of ``202d781``. On the netlists of ``325ef47``,
 
 The block memory of ``64006b1`` takes its flip access from the access record of the records part, whose strobes and slot owners are reset. Its netlist, synthesized with 150 ps of setup uncertainty (see Sub-module tops), passed ``make gls-unit-noise-free-bfec_sc_win_mem`` in 1 min 7 s and 2.3 GiB: four frames came out in order and matched the model in all 4,002 checks, and the control outputs were known in all 3,017 cycles out of reset. The netlist of the plain run was not simulated.
 
+The commit stages and the delta queues run the case as well. One assertion of ``bfec_sc_window`` (``a_commit_not_queued``) reads their registers by name, so it is compiled only while both are in RTL. Their two targets define ``BFEC_COMMIT_DQ_NETLIST``, which removes it, and every other build keeps it. On the netlists of ``48fc047`` both passed: four frames in order and equal to the model in all 4,002 checks, and the control outputs known in all 3,017 cycles out of reset.
+
+.. list-table:: Noise-free case with the commit stages or the queues as a netlist
+   :header-rows: 1
+
+   * - Netlist
+     - Cells
+     - Result
+     - Time, memory
+     - Make target
+   * - ``bfec_sc_win_commit``
+     - 264,308
+     - pass
+     - 1 min 23 s, 1.9 GB
+     - ``make gls-unit-noise-free-bfec_sc_win_commit``
+   * - ``bfec_sc_win_dq``
+     - 100,866
+     - pass
+     - 1 min 19 s, 1.9 GB
+     - ``make gls-unit-noise-free-bfec_sc_win_dq``
+
+On the netlists of ``75b9657``, after the window merge, both passed again with the same counts: the commit stages (263,762 cells) in 1 min 45 s and 1.8 GB, and the queues in 1 min 31 s and 2.1 GB.
+
 Unknown data from the block memory
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -884,5 +1160,7 @@ Not run
 - Layouts at ``325ef47``. The routed ``bfec_regs`` and ``bfec_handoff`` describe ``202d781``, and their RTL has changed since for the boundary registers.
 - Equivalence of any netlist of ``make synth`` before layout. The full design is not checked for equivalence as a whole.
 - The reset check on the routed netlist of ``bfec_outer_dec``, which was not laid out again.
+- The reset check on the routed syndrome store and block memory, which have not been laid out, and on a routed commit stage with the event change of ``4beddbc``.
+- A reset check of ``bfec_sc_win_mem``, which has no control output, and the known-output check of ``bfec_ldpc_codeword``, which was not synthesized.
 - A timing of the linked design with its large nets buffered. The negative paths between units above are therefore judged by where they lose their time, not by a closed figure.
 - A gate-level run of any top-level case other than the noise-free one.

@@ -10,6 +10,9 @@ SIM_FLAGS := --timescale 1ns/1ps
 # assertion when it runs with a random start state.
 sim_run = tools/sim_check.sh $(SIM) $(SIM_FLAGS) --top $(1) --seed $(2) $(3)
 
+# Macro definition for one compile.
+sim_define = +define+$(1)
+
 # Random initial state of the flops below MODULE.
 sim_random_state = --two-state=random:$(1) --two-state-module $(2)
 
