@@ -54,6 +54,9 @@ module bfec_framer
 
   // INPUT WORDS
   // A pair is the previous valid word and the newest one. Every stage below works on pairs.
+  // The word register loads in every cycle to keep i_valid, which arrives late behind hold
+  // buffers, off its 5,760 enables. The word is good only while word_valid_r[1] is set, so
+  // every register that keeps a word across a gap loads on that bit.
   llr_t [      LANES-1:0] word_r;
   logic [      LANES-1:0] word_sign;  // LLR below zero
   logic [      LANES-1:0] word_pos;  // LLR above zero
@@ -64,8 +67,11 @@ module bfec_framer
   logic [       DECIDE:1] pair_valid_r;
 
   always_ff @(posedge i_clk) begin
-    if (i_valid) begin
-      word_r      <= i_llr;
+    word_r <= i_llr;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (word_valid_r[1]) begin
       prev_sign_r <= word_sign;
       prev_pos_r  <= word_pos[LANES-1:INNER_N];
     end
@@ -303,6 +309,16 @@ module bfec_framer
   a_llr_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !$isunknown(i_llr))
   else $error("valid input word with unknown LLRs");
+
+  a_pair_after_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pair_valid_r[1] |-> word_valid_r[1])
+  else $error("pair taken in a cycle without a valid word");
+
+  a_pair_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pair_valid_r[1] |-> !$isunknown(
+      {word_r, prev_sign_r, prev_pos_r}
+  ))
+  else $error("pair taken from a word that was not valid");
 
   a_release_locked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> o_locked)

@@ -36,8 +36,8 @@ module bfec_framer_corr
   // SEGMENT COUNTS
   // Four 32-bit compressor trees per offset in the first stage, their sum in the second.
   // The counts load every cycle, without the enable multiplexer on the longest path. The
-  // window changes only with a new valid word, and the next stage reads the counts one
-  // cycle after its pair, so they always belong to that pair.
+  // window holds a pair only in the cycle after a valid word, and the next stage reads the
+  // counts only in the cycle after that, so the counts of a gap are never used.
   logic [SEGS-1:0][SEG_CNT_W-1:0] seg_count_r[LANES];
 
   always_ff @(posedge i_clk) begin
