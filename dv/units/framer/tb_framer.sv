@@ -216,6 +216,7 @@ module tb_framer;
         more = fm_cycle(valid, word_bits);
         in_valid = valid[0];
         in_llr = word_bits;
+        if (!valid[0]) in_llr = 'x;  // a gap carries no word, and none of it may be used
         if ((more & 2) != 0) slots.push_back(cycle + LATENCY);
         @(negedge clk);
         check_outputs();
@@ -223,6 +224,7 @@ module tb_framer;
       end
       repeat (int'(LATENCY) + 2) begin
         in_valid = 1'b0;
+        in_llr = 'x;
         @(negedge clk);
         check_outputs();
       end
