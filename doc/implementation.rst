@@ -40,7 +40,7 @@ Two slacks are given for each unit:
 
 On the units that were routed (see Layout), the routed slack at the slow corner was better than the estimate. The ideal-clock slack was pessimistic for ``bfec_regs``, ``bfec_bch_dec`` and ``bfec_outer_dec`` but optimistic for ``bfec_rx_out`` at ``cf9b300`` (125 ps before layout, 67 ps after), so it bounds nothing either way. It still ranks the paths that need attention.
 
-The table describes the RTL of commit ``325ef47`` and was built by ``make synth``, which runs ``make synth-<unit>`` for every unit (see Full design for which netlists each run rebuilt). The five largest units ran one after another with ``SYN_THREADS=8``, and the smaller ones beside them with 2 threads, while other simulations kept the machine at a load of 13 to 51. ``bfec_regs`` and ``bfec_handoff`` changed after ``202d781`` and were synthesized again, the handoff with 8 threads. The netlists of ``bfec_bch_dec`` and ``bfec_outer_dec`` were kept from the build of ``cf9b300``, because none of their sources has changed since then except a comment in ``syn/bfec.sdc`` and constants of ``bfec_pkg`` that they do not read. Their times are those of that build.
+The table describes the RTL of commit ``325ef47`` and was built by ``make synth``, which runs ``make synth-<unit>`` for every unit (see Full design for which netlists each run rebuilt). The five largest units ran one after another with ``SYN_THREADS=8``, and the smaller ones beside them with 2 threads, while other simulations kept the machine at a load of 13 to 51. ``bfec_regs`` and ``bfec_handoff`` changed after ``202d781`` and were synthesized again, the handoff with 8 threads. The row of ``bfec_framer`` describes ``a58a634``, whose input word register loads in every cycle (see Layout). It was synthesized with ``SYN_THREADS=8`` while a small layout and two other syntheses shared the machine. The register that held the previous word's signs now loads on the same valid bit as the first stage of the delay line and holds the same bits, so synthesis merged the two and the unit has 1,152 registers fewer than at ``325ef47``. The netlists of ``bfec_bch_dec`` and ``bfec_outer_dec`` were kept from the build of ``cf9b300``, because none of their sources has changed since then except a comment in ``syn/bfec.sdc`` and constants of ``bfec_pkg`` that they do not read. Their times are those of that build.
 
 .. list-table:: Synthesis at the slow corner (``make synth-<unit>``, commit ``325ef47``)
    :header-rows: 1
@@ -108,15 +108,15 @@ The table describes the RTL of commit ``325ef47`` and was built by ``make synth`
      - 372
      - 2 min 25 s
      - 2.02
-   * - ``bfec_framer``
-     - 584,264
-     - 84,851
-     - 82,846
+   * - ``bfec_framer`` (``a58a634``)
+     - 568,938
+     - 83,699
+     - 81,451
      - 0
-     - 30
-     - 62
-     - 3 min 47 s
-     - 4.52
+     - 99
+     - 113
+     - 3 min 4 s
+     - 4.46
    * - ``bfec_ldpc_dec``
      - 1,775,709
      - 308,268
@@ -179,10 +179,10 @@ Every unit meets the clock by the estimate, ``bfec_rx_out`` and ``bfec_bch_dec``
      - ``bfec_outer_affine.sv`` line 166 to line 222, 41 levels
      - 12 (estimate), -139 (ideal clock)
    * - ``bfec_framer``
-     - ``u_lock.offset_r``
-     - ``u_shift.mid_r``
-     - ``bfec_framer_lock.sv`` line 177 to ``bfec_framer_shift.sv`` line 36, the aligner select
-     - 30 (estimate)
+     - ``u_shift.fine_r``
+     - ``o_llr``
+     - ``bfec_framer_shift.sv`` line 42 to ``bfec_framer.sv`` line 282, the aligner's fine select and the polarity restore
+     - 99 (estimate)
    * - ``bfec_tx``
      - ``u_frame.u_gear.off_r``
      - ``u_frame.u_gear.coarse_r``

@@ -66,7 +66,7 @@ Ports
 Pipeline
 ~~~~~~~~
 
-Register stage 1 holds the newest valid word and the hard decisions of the word before it, which is the pair. The correlation, pick and slip paths run in parallel to stage 6, where the state machine takes its step. The LLRs wait in a delay line and are aligned after the step, so a frame that locks at its very first hit (``n_lock`` of 1) is aligned with the offset found in its own word.
+Register stage 1 holds the newest valid word and the hard decisions of the word before it, which is the pair. The input word register loads in every cycle, so ``i_valid`` reaches only the valid bits. Its word is good in the cycle after a valid input, and the previous hard decisions and the delay line load from it on the registered valid bit of that cycle. In a layout of the framer alone the input arrives behind the hold buffers of its ports, and an ``i_valid`` that drove the 5,760 enables of the word register missed setup there (see ``doc/implementation.rst``). The correlation, pick and slip paths run in parallel to stage 6, where the state machine takes its step. The LLRs wait in a delay line and are aligned after the step, so a frame that locks at its very first hit (``n_lock`` of 1) is aligned with the offset found in its own word.
 
 .. list-table::
    :header-rows: 1
@@ -108,7 +108,7 @@ Register stage 1 holds the newest valid word and the hard decisions of the word 
      - 
      - fine step, polarity restore
 
-Every datapath register loads only behind a valid pair (or a valid word, in the delay line), so a gap in ``i_valid`` moves down as a bubble and the data registers keep their contents. The segment counts of stage 2 are the exception. They load every cycle, which keeps the enable multiplexer off the longest path of the framer, and this is safe because their inputs change only with a new valid word and stage 3 reads them one cycle after its pair. The valid bits run down a shift register every cycle.
+Every datapath register loads only behind a valid pair (or a valid word, in the delay line), so a gap in ``i_valid`` moves down as a bubble and the data registers keep their contents. The input word register and the segment counts of stage 2 are the exceptions. Both load every cycle, the word register to keep ``i_valid`` off its enables and the counts to keep the enable multiplexer off the longest path of the framer. The counts of a gap are never used, because stage 2 holds a pair's window only in the cycle after its valid word and stage 3 reads the counts only in the cycle after that. The valid bits run down a shift register every cycle.
 
 Correlation
 ~~~~~~~~~~~
@@ -299,6 +299,8 @@ Verification
 ~~~~~~~~~~~~
 
 The bench in ``dv/units/framer`` has its own frame generator and reference framer in C (``framer_tb.c``, over DPI). The generator builds every frame from random information bits, the header of the specification (zero bits included) and inner parity computed from the definition of the check matrix, maps bits to LLRs with random magnitudes (1 to 15 for a 0, 1 to 16 for a 1) and a set hard-decision error rate, and applies impairments by line position: polarity slips, wrong-sign bursts, negated runs, erasures (all-zero LLRs), an exact number of errors in one alignment word, an exact number of failing checks in codewords 1 to 3, and an exact number of ones among the zero bits of the header. It also places alignment words and their inverses in the payload of every frame where a test asks for them, inside a codeword or at its start. The reference framer computes the mismatches at every offset by brute force, qualifies the lowest-offset hit on the zero bits, and steps the rules of the specification on every pair.
+
+In every idle cycle of a stream the bench drives unknown LLRs on ``i_llr``. An unknown value that a stage takes from a gap then reaches an output check or the assertion that a pair comes from a valid, known word. A copy in which the previous hard decisions load in every cycle failed ``test-framer-random`` on that assertion and on 4,196 output checks.
 
 Every cycle the bench compares the design with the reference. In the slot of each pair, eight cycles after its second word, it checks ``o_valid``, the tag, all 1,152 LLRs of a released word, ``o_eos``, the three events, ``o_locked`` and ``o_inverted``. Outside the slots it checks that nothing is asserted and that the two levels hold. At the end of each run the reference itself is checked against the channel it was given. Every released frame must start on the true frame grid with the true polarity, except where the rules allow otherwise (thresholds of 64 and 127, the runs at 48 and 49 failing checks, the random runs), and the counts of locks, losses, slips and misses, the lock and loss positions and the lock and relock times must match what the rules give for the scenario. The lock state machine also carries the properties of the proof below, bound into it in simulation.
 
