@@ -22,7 +22,7 @@ Files
    * - ``bfec_sc_win_syn.sv``
      - syndrome store, decoder read buses, handoff writes
    * - ``bfec_sc_win_rec.sv``
-     - stripe records of decoder results, reliability lookup, veto
+     - stripe records of decoder results, reliability lookup, veto, data-plane access record
    * - ``bfec_sc_win_commit.sv``
      - deltas, queue room, stale rule, commit decision, events
    * - ``bfec_sc_win_track.sv``
@@ -30,7 +30,7 @@ Files
    * - ``bfec_sc_win_dq.sv``
      - merging delta queues, one per syndrome bank
    * - ``bfec_sc_win_flip.sv``
-     - flip masks of a stripe
+     - flip masks of a stripe, built inside the block memory
    * - ``bfec_sc_win_mem.sv``
      - 224 block-memory macros and their access schedule
    * - ``bfec_sc_win_drain.sv``
@@ -39,7 +39,7 @@ Files
 Reset and block strobes
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The window takes its reset and the handoff's block strobes as several copies of one signal, each from its own flop in the sending unit, so that no single net crosses into the window with hundreds of loads. All copies of a signal carry the same value in every cycle, and an assertion checks this.
+The window takes its reset and the handoff's block strobes as several copies of one signal, each from its own flop in the sending unit, so that no single net crosses into the window with hundreds of loads. All copies of a signal carry the same value in every cycle. Assertions check the reset copies against each other in every cycle after the first, reset or not, and the strobe copies while the window is out of reset.
 
 .. list-table::
    :header-rows: 1
@@ -149,6 +149,26 @@ Memory schedule
 
 Each stripe event opens a window of three cycles at ``e(w) + 14``: the reliability plane of stripe ``w`` is read, then the data plane of the tiles that stripe ``w-2`` flips is read and written back with the flips XORed in. Since ``e(w+1) - e(w)`` is 3 or 4, windows never overlap and a bank sees at most three accesses per window. The data write of a stripe precedes the next stripe's data read, which covers the tiles shared at the half boundary: tile ``(0, 31)`` of ``B(j-1)``, for example, is written by stripe 31 of set ``j`` and then by stripe 0 of set ``j-1`` one window later. The reliability plane is never written by the window, and its lookup uses the macro outputs in the cycle after the read.
 
+The data-plane access is driven from registers of the records part. In the cycle before the data read of stripe ``w - 2`` the records part takes that stripe's record out of its ring and holds it through the write:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Contents
+   * - ``rmw_hit_r``
+     - for each slot, the lane and side that own it (side 0 the row tiles of ``B(i)``, side 1 the column tiles of ``B(i-1)``), from the stripe's set offset and the slot table
+   * - ``rmw_cand_r``, ``rmw_live_r``
+     - for each code, whether it is a candidate, and for each position, whether the code was issued with at least that many positions
+   * - ``rmw_pos_r``
+     - for each position, its side, its bank (the tile index turned by ``s``) and its bit in the tile
+   * - ``rmw_sel_r``
+     - the ring entry of the stripe, one-hot
+   * - ``rmw_s_r``, ``rmw_rd_r``, ``rmw_wr_r``
+     - the stripe's ``s`` and the read and write strobes
+
+The last codes of stripe ``w - 2`` can be decided as late as the cycle of its data read, so their commit bits stay in the ring, and ``rmw_sel_r`` picks them with one AND-OR level. The block memory expands the held record into the tiles to read, the tiles to write and the flip masks (``bfec_sc_win_flip``). A macro that a flip access owns takes the flip address and, as write data, its read data XORed with the mask of its lane and side, whether it writes or not. The flip decode therefore drives only the macro enables and not the select of the 256 data bits. No access moves to another cycle.
+
 Commit rule
 ~~~~~~~~~~~
 
@@ -245,19 +265,63 @@ Refusal is evaluated at each decision ``c``. ``a(b, g)`` is the number of queue 
 
 Stale and refused candidates of decision ``c`` count in its ``x`` and ``u``, but a candidate of ``c - 1`` or ``c - 2`` that did not commit adds nothing to ``a``. No bank takes more than three crossing targets from one decision. A refused decode is refused whole and counted, and a decode that is both stale and refused counts only as stale. Taking the candidates in order means that the first candidate of a cycle always fits a bank with four free entries. An unordered rule (refuse every candidate touching a full bank) was tried first and let two decodes of one cycle, with three crossing targets in one bank, refuse each other in every pass.
 
-The room follows the queue exactly as long as every input takes a new entry, and it is conservative when an input merges with a queued entry, so a queue never holds more than four entries after any update. An earlier form that ignored the heads leaving (``4 - n - a(c-2) - a(c-1)``) refused 50 of the 512 decodes of a one-row burst, whose deltas all meet in one bank. A refused decode leaves no trace: it sets no mark in the tracker, adds nothing to ``a``, has no valid queue input and flips no bit, because the flip masks, the marks and the queue inputs all take the same commit bit. Its code keeps its syndrome and is decoded again in the next pass that holds its set. Set ``j-3`` has no such pass, and its refused codes are not replayed, because the replay list takes only stale codes. Their bits leave uncorrected unless the crossing codes fix them, and the loss shows only in ``o_ev_refused``. A decode is refused for one of two reasons: the entries already queued or in flight leave its bank less room than the inputs that the candidates up to it bring, or one decision brings the bank more than three crossing targets. The second needs no queued entry at all. For example, with empty queues, a candidate with three crossing targets in one bank commits and the next candidate of the same decision with a fourth target there is refused. The refusal rate at the operating point has not been measured.
+The room follows the queue exactly as long as every input takes a new entry, and it is conservative when an input merges with a queued entry, so a queue never holds more than four entries after any update. An earlier form that ignored the heads leaving (``4 - n - a(c-2) - a(c-1)``) refused 50 of the 512 decodes of a one-row burst, whose deltas all meet in one bank. A refused decode leaves no trace: it sets no mark in the tracker, adds nothing to ``a``, has no valid queue input and flips no bit, because the flip masks, the marks and the queue inputs all take the same commit bit. Its code keeps its syndrome and is decoded again in the next pass that holds its set. Set ``j-3`` has no such pass, and its refused codes are not replayed, because the replay list takes only stale codes. Their bits leave uncorrected unless the crossing codes fix them, and the loss shows only in ``o_ev_refused``. A decode is refused for one of two reasons: the entries already queued or in flight leave its bank less room than the inputs that the candidates up to it bring, or one decision brings the bank more than three crossing targets. The second needs no queued entry at all. For example, with empty queues, a candidate with three crossing targets in one bank commits and the next candidate of the same decision with a fourth target there is refused.
+
+Under AWGN refusals are rare. ``make perf-refusals MODEL_JOBS=2`` sends the same frames (the channel of ``make perf``, seed 1, 7,000 counted frames a point) through two receivers of the reference model, one with the rule and one with the rule turned off, where every candidate commits and a queue may hold more than four entries. A frame is about 2,048 component decodes. At pre-FEC BER 1e-2 the 7 refusals each came from one decision alone, with nothing queued or in flight in the banks the decode touched, and none of them was a decode of the retiring set. At no point did a refusal hit the retiring set or change an output bit or flag.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pre-FEC BER
+     - Refused
+     - Per frame
+     - Per decode
+     - Retiring set
+     - Banks idle
+     - Frames with a refusal (most in one)
+     - Post-FEC bit errors, rule on and off
+     - Output frames that differ
+   * - 5e-3
+     - 0
+     - 0 (below 4.3e-4 at 95% confidence)
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0 and 0
+     - 0
+   * - 1e-2
+     - 7
+     - 1.0e-3 (below 1.9e-3 at 95% confidence)
+     - 4.9e-7
+     - 0
+     - 7
+     - 7 (1)
+     - 0 and 0
+     - 0
+   * - 1.4e-2
+     - 1,025
+     - 0.15
+     - 7.2e-5
+     - 0
+     - 382
+     - 848 (4)
+     - 0 and 0
+     - 0
+
+With the rule off the 1e-2 run had 8 candidates that the rule would have refused, a deepest queue of 5 entries and the same staircase flip count. At 1.4e-2 queues reached 6 entries and the flip counts differ by 44 of 3.9 million, while the decoded frames stay the same. The three points took 1,011, 607 and 433 s with two processes on a shared machine. With none in 7,000 frames, refusals of the retiring set at 1e-2 stay below one in 2,300 frames at 95% confidence.
 
 The decision of ``c`` reads the queue as it stands at the start of ``c``, written at the end of ``c - 1``. A reset of one cycle is enough to cut a pass cleanly. It clears the control state of every step between issue and store:
 
 - the issue registers, the pass state and the replay list of the schedule,
 - the decoder valid pipeline and the syndrome store's read valid bits,
-- the stripe events of the records, so no feed leaves them until a new pass reaches ``τ = 19``,
+- the stripe events of the records, so no feed leaves them until a new pass reaches ``τ = 19``, and the strobes, slot owners and ring entry of the data-plane access record,
 - the valid and candidate bits of the first two commit stages, the one-hot bank bits and pair compares that carry a valid bit, the registered commit bits, the marks, the ``a`` count and the first room step, which restart as if no input were in flight,
 - the event registers of the commit stages,
 - the tracker's stale bits, the valid bits of the queue's input stage and of its entries,
 - the store's valid flags and the held row syndrome of each bank, while the block indices restart at 0.
 
-The queue count is the number of valid entries, so it is zero after reset with them. In the reset cycle the event ports still show the decisions of the cycle before, although their deltas and flips are dropped. From the next cycle they are zero, and nothing of the decision made in the reset cycle is shown. Both write ports of the store set the flag of the entry they write, and a write into an entry with a clear flag takes the written value alone.
+The queue count is the number of valid entries, so it is zero after reset with them. In the reset cycle the event ports still show the decisions of the cycle before, although their deltas and flips are dropped. From the next cycle they are zero, and nothing of the decision made in the reset cycle is shown. The event registers are also held at zero in the cycle after a reset, whose decision has every valid and candidate bit clear and so no events. This keeps the unknown stage registers without reset away from the event ports in a four-state run of the netlist. Both write ports of the store set the flag of the entry they write, and a write into an entry with a clear flag takes the written value alone.
 
 A decode in flight at reset therefore never commits, and no delta or flip of the cut pass reaches a slot that the new stream reuses.
 
@@ -314,7 +378,7 @@ The tracker's properties are concurrent assertions in the RTL:
 - every delta of a committing decode has a queue input, and no queue input carries a delta of a decode that did not commit (``a_no_partial_commit``, ``a_refused_whole``),
 - no stale decode commits, and no decode commits while a delta for its code is in a queue entry (``a_no_stale_commit``, ``a_commit_not_queued``). The proof's property of that name also covers the queue's input stage and the queue inputs of the decision of the cycle before,
 - a queue never overflows and keeps its entries contiguous (``a_no_overflow``, ``a_contiguous``),
-- every flip write goes to the tile read in the cycle before, and no macro takes two accesses in a cycle (``a_flip_on_read_tile``, ``a_one_access``).
+- every flip write goes to the tile read in the cycle before, no macro takes two accesses in a cycle, and no slot has two owners in a data-plane access (``a_flip_on_read_tile``, ``a_one_access``, ``a_one_owner``).
 
 ``make formal-window`` proves the lost-update freedom of a delta queue with SymbiYosys by k-induction of depth 12 (``smtbmc`` with Yices), which makes the proof unbounded: with four target codes and the room condition that the commit stage guarantees, the store plus the entries pending in the queue and its input stage always equals the XOR of every delta pushed, each target has at most one entry, and the queue never overflows. Values are restricted to one bit, which stands for all 33 because the queue never looks at them. The same harness runs in the simulator with random deltas (``test-window-dqprops``).
 
@@ -509,7 +573,7 @@ The group stage and the queue merge run from register to register inside their p
      - not listed
      - 3
 
-"Not listed" means that the path is not among the 200 latest endpoints that the ideal-clock report gives. The queues have not changed since ``81b560f``.
+"Not listed" means that the path is not among the 200 latest endpoints that the ideal-clock report gives. The queues have not changed since ``81b560f``. At ``4beddbc``, which builds the one-hot target banks from the first-stage targets and holds the event registers at zero in the cycle after a reset, ``make synth-bfec_sc_win_commit`` gives 263,762 cells and 14,777 flops. The decision path keeps 15 ps by the estimate to ``o_commit`` and 26 ps to the flip event, and the worst ideal-clock slack is -199 ps. Neither change adds a gate to the decision path.
 
 .. list-table::
    :header-rows: 1
@@ -577,3 +641,64 @@ Under the unit budget alone, 40% of the period on every port (``syn/bfec.sdc`` w
 
 All figures are by the estimate, in ps. The register-to-register part of the second attempt's decision path is not listed apart from the paths through the slot table.
 The serial merge had 50 levels and -645 ps on the ideal clock. The issue register removes the schedule's issue logic from the drain's syndrome read, which had 1 ps by the estimate. That path crosses modules and has not been timed since.
+
+Timing of the data-plane access
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Up to ``325ef47`` the stripe event picked the record of a stripe out of the ring, the window top turned it into flip masks, and the block memory compared the lane slots and tested each mask against zero before it selected the write data. The window top, synthesized with its parts as black boxes, missed the clock by 188 ps on this crossing, and the full design linked from its unit netlists missed by 1,315 ps with an ideal clock (implementation notes, section "Full design"). Since ``64006b1`` the memory schedule described above takes the record from registers, and the window top has no logic on the crossing. The pass launch then showed as the latest path between parts (8 ps), and ``7d6b20d`` picks the launch context by the pending done alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Commit
+     - Cells
+     - Flops
+     - Estimate (ps)
+     - Latest path
+   * - window top (``make synth-bfec_sc_window``)
+     - ``325ef47``
+     - 67,616
+     - 4,027
+     - -188
+     - ``u_rec/o_rmw_lanes`` to ``u_mem/i_col_read``
+   * -
+     - ``64006b1``
+     - 8,542
+     - 4,027
+     - 8
+     - ``u_sched/o_busy`` to ``u_sched/i_set_valid``
+   * -
+     - ``7d6b20d``
+     - 8,542
+     - 4,027
+     - 144
+     - ``u_commit/o_ev_flips`` to ``o_ev_flips``, between parts ``u_rec/o_rel_lanes`` to ``u_mem/i_rel_lane`` (166)
+   * - records part (``make synth-bfec_sc_win_rec``)
+     - ``325ef47``, unit budget
+     - 129,051
+     - 9,324
+     - -520
+     - ``i_tau`` to ``o_feed``
+   * -
+     - ``7ae86cc``, ``syn/bfec_sc_win_rec.sdc``
+     - 129,015
+     - 10,438
+     - -16
+     - ``i_q_last`` to ``o_feed``
+   * - block memory (``make synth-bfec_sc_win_mem``)
+     - ``325ef47``
+     - 451,365
+     - 15
+     - 0
+     - ``i_rmw_lane`` to the write data of a macro
+   * -
+     - ``64006b1``
+     - 453,808
+     - 15
+     - 30
+     - ``i_rmw_codes`` to the enable of a macro
+
+Every figure is synthesis's estimate at the slow corner. Paths into or out of a part take the unit port budget unless the part has a constraints file of its own. The records part has one since ``7ae86cc``, because its path from ``i_tau`` to the commit stages missed by 520 ps under the unit budget and synthesis then relaxed the whole part. Inside the window ``i_tau`` comes from a register of the schedule. ``i_q_last`` does not, and it keeps the unit budget.
+
+In the records part at ``7ae86cc`` the latest register-to-register path is the reliability lookup into the ring (90 ps), and the commit bits into the ring keep 51 ps with the 300 ps that the commit stages leave them. The registers of the access record are not among the 200 latest endpoints on the ideal clock. In the block memory the latest path is the 48-term OR behind each macro enable, which synthesis builds as a chain for area while the unit budget leaves it time. Synthesized at ``64006b1`` with 150 ps of setup uncertainty instead of 50 ps, from a constraint kept outside the repository and so without a make target of its own, the block memory still meets the clock with 42 ps beyond the 100 ps kept, at 453,581 cells. Against ``325ef47`` the records part has 1,114 more flops and 36 fewer cells, the block memory 2,443 more cells and the window top 59,074 fewer. The flip masks of the window top turned every position by ``s`` at a variable index, and the records part now adds ``s`` to each position once, when it loads the record.

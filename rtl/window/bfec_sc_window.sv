@@ -154,8 +154,10 @@ module bfec_sc_window
   logic launch_has_drain;
   logic [PASS_SETS-1:0] launch_set_valid;
 
+  // Only a launch reads the context, and a launch is absent exactly when no done is pending,
+  // so the pending bit alone picks the case and the busy state stays out of the select.
   always_comb begin
-    if (launch_absent) begin
+    if (!done_pending_r) begin
       launch_slot = next_slot_r;
       launch_par = next_par_r;
       launch_has_drain = assigned_r >= ASSIGNED_W'(PASS_SETS);
@@ -167,7 +169,7 @@ module bfec_sc_window
     for (int o = 0; o < PASS_SETS; o++) begin
       launch_set_valid[o] = set_ok_r[slot_step(launch_slot, o-3)];
     end
-    if (launch_absent) launch_set_valid[PASS_SETS-1] = 1'b0;
+    if (!done_pending_r) launch_set_valid[PASS_SETS-1] = 1'b0;
   end
 
   always_ff @(posedge i_clk) begin
@@ -278,7 +280,8 @@ module bfec_sc_window
   stripe_lanes_t rel_lanes;
   logic rmw_rd;
   logic rmw_wr;
-  stripe_lanes_t rmw_lanes;
+  logic [WIN_SLOTS-1:0][DEC_LANES-1:0][SIDES-1:0] rmw_hit;
+  logic [TILE_W-1:0] rmw_s;
   flip_code_t [DEC_LANES-1:0][STRIPE_CODES-1:0] rmw_codes;
 
   bfec_sc_win_rec u_rec (
@@ -287,6 +290,7 @@ module bfec_sc_window
       .i_busy        (busy),
       .i_tau         (tau),
       .i_q_last      (q_last),
+      .i_slot_tab    (slot_tab_r),
       .i_stripe_valid(stripe_valid),
       .i_stripe      (stripe),
       .i_dec_valid   (dec_out_valid),
@@ -300,7 +304,8 @@ module bfec_sc_window
       .o_rel_lanes   (rel_lanes),
       .o_rmw_rd      (rmw_rd),
       .o_rmw_wr      (rmw_wr),
-      .o_rmw_lanes   (rmw_lanes),
+      .o_rmw_hit     (rmw_hit),
+      .o_rmw_s       (rmw_s),
       .o_rmw_codes   (rmw_codes)
   );
 
@@ -368,46 +373,23 @@ module bfec_sc_window
       .o_query_hit  (queued)
   );
 
-  // FLIP MASKS AND BLOCK MEMORY
-  logic [DEC_LANES-1:0][BANKS-1:0] row_read;
-  logic [DEC_LANES-1:0][BANKS-1:0] col_read;
-  logic [DEC_LANES-1:0][BANKS-1:0][TILE_BITS-1:0] row_mask;
-  logic [DEC_LANES-1:0][BANKS-1:0][TILE_BITS-1:0] col_mask;
+  // BLOCK MEMORY
   lane_access_t [DEC_LANES-1:0] rel_lane;
-  lane_access_t [DEC_LANES-1:0] rmw_lane;
   logic dr_mem_rd;
   slot_t dr_mem_slot;
   logic [TILE_W-1:0] dr_mem_row;
   logic [BANKS-1:0][TILE_BITS-1:0] dr_tiles;
-
-  for (genvar l = 0; l < DEC_LANES; l++) begin : g_flip
-    bfec_sc_win_flip u_flip (
-        .i_s       (rmw_lanes.s),
-        .i_codes   (rmw_codes[l]),
-        .o_row_read(row_read[l]),
-        .o_col_read(col_read[l]),
-        .o_row_mask(row_mask[l]),
-        .o_col_mask(col_mask[l])
-    );
-  end
 
   // Lane fields are held at zero while their strobe is low. The record registers behind them
   // are not reset, and the memory builds its macro enables from these fields.
   always_comb begin
     for (int l = 0; l < DEC_LANES; l++) begin
       rel_lane[l] = '0;
-      rmw_lane[l] = '0;
       if (rel_rd) begin
         rel_lane[l].active = rel_lanes.active[l];
         rel_lane[l].row_slot = slot_tab_r[rel_lanes.ofs[l]+1];
         rel_lane[l].col_slot = slot_tab_r[rel_lanes.ofs[l]];
         rel_lane[l].s = rel_lanes.s;
-      end
-      if (rmw_rd || rmw_wr) begin
-        rmw_lane[l].active = rmw_lanes.active[l];
-        rmw_lane[l].row_slot = slot_tab_r[rmw_lanes.ofs[l]+1];
-        rmw_lane[l].col_slot = slot_tab_r[rmw_lanes.ofs[l]];
-        rmw_lane[l].s = rmw_lanes.s;
       end
     end
   end
@@ -424,11 +406,9 @@ module bfec_sc_window
       .o_rel_col   (rel_col),
       .i_rmw_rd    (rmw_rd),
       .i_rmw_wr    (rmw_wr),
-      .i_rmw_lane  (rmw_lane),
-      .i_row_read  (row_read),
-      .i_col_read  (col_read),
-      .i_row_mask  (row_mask),
-      .i_col_mask  (col_mask),
+      .i_rmw_hit   (rmw_hit),
+      .i_rmw_s     (rmw_s),
+      .i_rmw_codes (rmw_codes),
       .i_dr_rd     (dr_mem_rd),
       .i_dr_slot   (dr_mem_slot),
       .i_dr_row    (dr_mem_row),
@@ -465,11 +445,17 @@ module bfec_sc_window
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_copies_in_step :
+  // The reset copies are compared in every cycle but the first, in reset or not, so a copy
+  // that enters or leaves reset alone is caught whichever copy it is. The first cycle is left
+  // out because the copy registers of the sending unit start from any value.
+  a_reset_copies_in_step :
+  assert property (@(posedge i_clk) 1'b1 |=> i_rst_n == '0 || i_rst_n == '1)
+  else $error("reset copies differ");
+
+  a_strobe_copies_in_step :
   assert property (@(posedge i_clk) disable iff (!rst_n)
-      (i_rst_n == '0 || i_rst_n == '1) && (i_blk_start == '0 || i_blk_start == '1)
-      && (i_blk_done == '0 || i_blk_done == '1))
-  else $error("reset or block strobe copies differ");
+      (i_blk_start == '0 || i_blk_start == '1) && (i_blk_done == '0 || i_blk_done == '1))
+  else $error("block strobe copies differ");
 
   logic [BANKS-1:0] dq_busy;
   always_comb begin
