@@ -575,7 +575,7 @@ The flow settings are:
      - 39.2
      - 706.5
      - 11.3
-   * - ``bfec_framer``
+   * - ``bfec_framer``, first attempt
      - ``325ef47``
      - 433.1 x 433.1
      - 1,556,429
@@ -586,12 +586,29 @@ The flow settings are:
      - 58.8
      - 617.2
      - 16.1
+   * - ``bfec_framer``, second attempt
+     - ``a58a634``
+     - 429.4 x 429.4
+     - 1,528,681
+     - 901,733
+     - 0
+     - 0
+     - -81.0
+     - 37.9
+     - 559.6
+     - 8.4
 
 Instances include tap, fill and decap cells and the buffers that repair adds. The total negative slack was 0 at both corners for every unit in the table except ``bfec_framer``, whose slow-corner setup misses (below). The layout itself, from floorplan to the corner report, took 1 min 28 s for ``bfec_regs`` at ``202d781`` with ``PNR_CORES=8``, 2 min 10 s for ``bfec_bch_dec``, 7 min 57 s for ``bfec_outer_dec`` and 18 min 11 s for ``bfec_rx_out`` at ``202d781`` with ``PNR_CORES=8``, where it peaked at 3.1 GB. Its routed netlist was proved equal to its RTL and passed the reset check in the same run of ``make pnr-bfec_rx_out`` (22 min 13 s in all). The fast-corner hold slack of ``bfec_rx_out`` (9.6 ps) is below the 10 ps margin that hold repair aims at but not negative, so the layout passes. ``make pnr`` (both small units with synthesis and equivalence) took 6 min 51 s at ``cf9b300``. The routed ``bfec_regs`` of ``202d781`` was proved equal to its RTL and passed the reset check with every output known, by ``make pnr-bfec_regs`` in 1 min 38 s. ``bfec_tx`` took 55 min 27 s with ``PNR_CORES=6`` on a machine at a load of 40 to 80, and peaked at 5.4 GB in detailed routing. Its global route first overflowed on 7,255 tracks and ended with 494 edges over their adjusted capacity, each with free tracks left, and detailed routing finished with no violation.
 
 ``bfec_handoff`` was laid out for the first time, from the netlist of ``202d781``, with ``PNR_CORES=8`` while the lock kept other layouts and syntheses off the machine. Its first attempt stopped at pin placement, because 24,404 pins do not fit the 14,052 positions that a core at 45% utilization has at every second track. ``syn/modules.mk`` therefore gives the handoff a core at 35% utilization and pins on every track. From floorplan to the corner report it took 29 min 19 s, and it peaked at 6.2 GB (6,246,468 kB) in detailed routing. Hold repair at the clock tree stage found 2,609 endpoints short and inserted 37,592 buffers. The global route first overflowed on 32,275 tracks and ended with one track over on one edge, and detailed routing finished with no violation. Its routed netlist (480,066 cells without tap and fill) left reset with every control output known in all 17 checks of ``make gls-reset-routed-bfec_handoff`` (7 s, 0.6 GB).
 
-``bfec_framer`` was laid out for the first time, from the netlist of ``325ef47``, by ``make pnr-bfec_framer PNR_CORES=8`` with the default settings (its 11,567 pins fit at every second track). It took 45 min 17 s and peaked at 9.9 GB (9,882,372 kB), while a whole CI run shared the machine. Detailed routing finished with no violation and no unrouted net, and hold is met at both corners, but the slow corner misses setup by 77.3 ps (total -1,971.7 ps), so the target stopped before the equivalence check and the reset check of the routed netlist. The worst paths run from ``i_valid`` to the enables of the input word register ``word_r``. The clock reaches those registers 443 ps after the ideal edge, while the input's minimum delay of 20 ps is taken from an ideal launching clock, so hold repair put about 450 ps of buffers on the input paths (57 hold buffers on the worst one), on top of the 833 ps input budget. This is the drain's hold problem again, seen from the setup side. Inside ``bfec_top`` the input comes from ``llr_valid_r`` on the same clock tree. This was one attempt, and a second (input delays that include the launching clock's latency, or fewer loads on the enable) has not been run.
+``bfec_framer`` was laid out for the first time, from the netlist of ``325ef47``, by ``make pnr-bfec_framer PNR_CORES=8`` with the default settings (its 11,567 pins fit at every second track). It took 45 min 17 s and peaked at 9.9 GB (9,882,372 kB), while a whole CI run shared the machine. Detailed routing finished with no violation and no unrouted net, and hold is met at both corners, but the slow corner misses setup by 77.3 ps (total -1,971.7 ps), so the target stopped before the equivalence check and the reset check of the routed netlist. The worst paths run from ``i_valid`` to the enables of the input word register ``word_r``. The clock reaches those registers 443 ps after the ideal edge, while the input's minimum delay of 20 ps is taken from an ideal launching clock, so hold repair put about 450 ps of buffers on the input paths (57 hold buffers on the worst one), on top of the 833 ps input budget. This is the drain's hold problem again, seen from the setup side. Inside ``bfec_top`` the input comes from ``llr_valid_r`` on the same clock tree. This was the first attempt.
+
+For the second attempt the RTL was changed at ``a58a634`` so that the input word register loads in every cycle and ``i_valid`` drives only the three valid bits it starts. The registers that keep a word across a gap load on the registered valid bit instead, and the outputs are the same as before in every cycle (see ``doc/arch/framer.rst``). We checked this in simulation with a copy of the unit bench that ran the old and the new framer side by side on all nine framer cases, with random LLRs in every idle cycle, and found the outputs equal in every cycle. ``make pnr-bfec_framer PNR_CORES=6`` (a small layout held the other lane) took 1 h 10 min 40 s from synthesis netlist to corner report and peaked at 10.0 GiB (10,496,496 kB) in detailed routing. Hold repair inserted 117,349 buffers at the clock tree stage and 30,340 more after global routing. Detailed routing finished with no violation and no unrouted net, and hold is met at both corners. The fast-corner hold slack (8.4 ps) is below the 10 ps margin that repair aims at but not negative.
+
+The paths from ``i_valid`` are gone from the report, but the slow corner still misses setup, by 81.0 ps (total -183.6 ps), at three endpoints. All three run from ``i_rst_n`` to the reset multiplexers of the configuration copies (``n_lock_r[1]`` -81.0 ps, ``n_loss_r[0]`` -65.9 ps, ``thresh_r[6]`` -36.7 ps). The worst of these passes 49 hold buffers after the 833 ps input budget, the same mechanism as in the first attempt, here on the 87 registers with a synchronous reset. The worst path between registers keeps 14.9 ps (``word_r`` to ``u_corr.seg_count_r``). The target therefore stopped before its equivalence and reset checks, and we started both on the routed netlist by their own targets. ``make gls-reset-routed-bfec_framer`` passed all 17 checks (3 s, 0.9 GB). ``make eq-bfec_framer`` ran for 14 min 30 s at 6.4 GB with no verdict and was stopped to free the large lane for the next layout, so the routed netlist of the framer has not been proved equal to its RTL.
+
+The reset values of the three configuration copies are never read. A valid pair first reaches the thresholds three cycles after reset ends and the state machine seven cycles after it, and by then the copies hold ``i_cfg``. Loading them in every cycle without a reset would take ``i_rst_n`` off these paths without changing an output, but that change has not been made or laid out.
 
 ``bfec_outer_dec``, ``bfec_rx_out``, ``bfec_tx``, ``bfec_handoff`` and ``bfec_framer`` are past 40,000 cells and were laid out whole from the same config and constraints, by ``make pnr-<unit>``. They are not part of ``make pnr``.
 
@@ -749,8 +766,8 @@ Before this run the handoff bench left ``i_llr_valid`` and ``i_llr`` open, and t
      - pass, ``202d781``
    * - ``bfec_framer``
      - ``o_valid``, ``o_eos``, ``o_locked``, ``o_inverted`` and the three event outputs
-     - pass
-     - not laid out
+     - pass, ``a58a634``
+     - pass, ``a58a634`` (setup missed)
    * - ``bfec_ldpc_dec``
      - ``o_valid``, ``o_eos``
      - pass
@@ -760,7 +777,7 @@ Before this run the handoff bench left ``i_llr_valid`` and ``i_llr`` open, and t
      - pass (joined from its parts)
      - not laid out
 
-The routed results of ``bfec_bch_dec`` and ``bfec_tx`` come from their layouts of ``cf9b300`` or earlier. Those of ``bfec_regs`` (``make pnr-bfec_regs``) and ``bfec_handoff`` (``make gls-reset-routed-bfec_handoff``, 7 s, 0.6 GB) come from their layouts of ``202d781``.
+The routed results of ``bfec_bch_dec`` and ``bfec_tx`` come from their layouts of ``cf9b300`` or earlier. Those of ``bfec_regs`` (``make pnr-bfec_regs``) and ``bfec_handoff`` (``make gls-reset-routed-bfec_handoff``, 7 s, 0.6 GB) come from their layouts of ``202d781``. Both results of ``bfec_framer`` describe ``a58a634``: its synthesized netlist passed ``make gls-reset-bfec_framer`` (6 s, 0.7 GB), and the routed netlist of its second layout passed ``make gls-reset-routed-bfec_framer`` (3 s, 0.9 GB), although that layout misses setup.
 
 ``make gls-reset-bfec_top`` runs the same check on the linked netlist (5,493,414 cells), with the eight control outputs of ``bfec_top``: ``o_rx_tvalid``, ``o_rx_tlast``, ``o_rx_tuser``, ``o_tx_tready``, ``o_line_valid``, ``o_pready``, ``o_pslverr`` and ``o_irq``. All 17 checks passed, in 56 s and 7.0 GB.
 
@@ -785,10 +802,10 @@ The run is four-state from unknown flops and RAM words, with the reset of 8 cycl
      - 17,343
      - pass
      - 36 s, 2.0 GB
-   * - ``bfec_framer``
-     - 584,264
+   * - ``bfec_framer`` (``a58a634``)
+     - 568,938
      - pass
-     - 1 min 13 s, 2.9 GB
+     - 1 min 53 s, 2.7 GB
    * - ``bfec_ldpc_dec``
      - 1,775,709
      - pass
@@ -878,7 +895,8 @@ A third attempt ran on the linked netlist of ``202d781`` with the window top syn
 Not run
 -------
 
-- A second layout of ``bfec_framer``, and the equivalence and reset checks of its routed netlist, which ``make pnr-bfec_framer`` runs only after the slack check passes.
+- A third layout of ``bfec_framer``, with the configuration copies loaded without a reset, which would take ``i_rst_n`` off the three paths that miss in the second attempt.
+- The equivalence check of the routed ``bfec_framer`` (``make eq-bfec_framer``), stopped without a verdict after 14 min 30 s.
 - Layout of ``bfec_ldpc_dec`` and ``bfec_sc_window`` whole (see Units not laid out whole), and of ``bfec_ldpc_codeword`` and the window parts other than the drain.
 - ``bfec_tx`` again on the current design. Its layout describes ``cf9b300`` or earlier.
 - Layouts at ``325ef47``. The routed ``bfec_regs`` and ``bfec_handoff`` describe ``202d781``, and their RTL has changed since for the boundary registers.
