@@ -40,7 +40,7 @@ Two slacks are given for each unit:
 
 On the units that were routed (see Layout), the routed slack at the slow corner was better than the estimate. The ideal-clock slack was pessimistic for ``bfec_regs``, ``bfec_bch_dec`` and ``bfec_outer_dec`` but optimistic for ``bfec_rx_out`` at ``cf9b300`` (125 ps before layout, 67 ps after), so it bounds nothing either way. It still ranks the paths that need attention.
 
-The table describes the RTL of commit ``325ef47`` and was built by ``make synth``, which runs ``make synth-<unit>`` for every unit (see Full design for which netlists each run rebuilt). The five largest units ran one after another with ``SYN_THREADS=8``, and the smaller ones beside them with 2 threads, while other simulations kept the machine at a load of 13 to 51. ``bfec_regs`` and ``bfec_handoff`` changed after ``202d781`` and were synthesized again, the handoff with 8 threads. The netlists of ``bfec_bch_dec`` and ``bfec_outer_dec`` were kept from the build of ``cf9b300``, because none of their sources has changed since then except a comment in ``syn/bfec.sdc`` and constants of ``bfec_pkg`` that they do not read. Their times are those of that build.
+The table describes the RTL of commit ``325ef47`` and was built by ``make synth``, which runs ``make synth-<unit>`` for every unit (see Full design for which netlists each run rebuilt). The five largest units ran one after another with ``SYN_THREADS=8``, and the smaller ones beside them with 2 threads, while other simulations kept the machine at a load of 13 to 51. ``bfec_regs`` and ``bfec_handoff`` changed after ``202d781`` and were synthesized again, the handoff with 8 threads. The netlists of ``bfec_bch_dec`` and ``bfec_outer_dec`` were kept from the build of ``cf9b300``, because none of their sources has changed since then except a comment in ``syn/bfec.sdc`` and constants of ``bfec_pkg`` that they do not read. Their times are those of that build. For the layouts of ``48fc047``, ``bfec_regs``, ``bfec_bch_dec``, ``bfec_outer_dec`` and ``bfec_handoff`` were synthesized again (``make synth-<unit>``), and each netlist came out byte for byte equal to the one the table describes.
 
 .. list-table:: Synthesis at the slow corner (``make synth-<unit>``, commit ``325ef47``)
    :header-rows: 1
@@ -474,18 +474,18 @@ The flow settings are:
      - BC setup (ps)
      - BC hold (ps)
    * - ``bfec_regs``
-     - ``202d781``
-     - 40.7 x 40.7
-     - 10,693
-     - 5,319
+     - ``48fc047``
+     - 40.8 x 40.8
+     - 10,842
+     - 5,310
      - 0
      - 0
-     - 80.6
-     - 49.5
-     - 226.2
-     - 15.9
+     - 144.5
+     - 50.0
+     - 261.9
+     - 15.8
    * - ``bfec_bch_dec``
-     - ``cf9b300`` or earlier
+     - ``48fc047``
      - 68.3 x 68.3
      - 37,379
      - 17,824
@@ -496,7 +496,7 @@ The flow settings are:
      - 1,043.1
      - 26.3
    * - ``bfec_outer_dec``
-     - ``cf9b300`` or earlier
+     - ``48fc047``
      - 145.6 x 145.6
      - 165,810
      - 74,903
@@ -529,16 +529,16 @@ The flow settings are:
      - 206.5
      - 16.4
    * - ``bfec_handoff``
-     - ``202d781``
-     - 383.6 x 383.6
-     - 1,066,629
-     - 496,201
+     - ``48fc047``
+     - 383.4 x 383.4
+     - 1,049,838
+     - 493,438
      - 0
      - 0
-     - 79.3
-     - 39.2
-     - 706.5
-     - 11.3
+     - 44.7
+     - 35.0
+     - 691.9
+     - 10.3
    * - ``bfec_framer``
      - ``325ef47``
      - 433.1 x 433.1
@@ -551,9 +551,44 @@ The flow settings are:
      - 617.2
      - 16.1
 
-Instances include tap, fill and decap cells and the buffers that repair adds. The total negative slack was 0 at both corners for every unit in the table except ``bfec_framer``, whose slow-corner setup misses (below). The layout itself, from floorplan to the corner report, took 1 min 28 s for ``bfec_regs`` at ``202d781`` with ``PNR_CORES=8``, 2 min 10 s for ``bfec_bch_dec``, 7 min 57 s for ``bfec_outer_dec`` and 18 min 11 s for ``bfec_rx_out`` at ``202d781`` with ``PNR_CORES=8``, where it peaked at 3.1 GB. Its routed netlist was proved equal to its RTL and passed the reset check in the same run of ``make pnr-bfec_rx_out`` (22 min 13 s in all). The fast-corner hold slack of ``bfec_rx_out`` (9.6 ps) is below the 10 ps margin that hold repair aims at but not negative, so the layout passes. ``make pnr`` (both small units with synthesis and equivalence) took 6 min 51 s at ``cf9b300``. The routed ``bfec_regs`` of ``202d781`` was proved equal to its RTL and passed the reset check with every output known, by ``make pnr-bfec_regs`` in 1 min 38 s. ``bfec_tx`` took 55 min 27 s with ``PNR_CORES=6`` on a machine at a load of 40 to 80, and peaked at 5.4 GB in detailed routing. Its global route first overflowed on 7,255 tracks and ended with 494 edges over their adjusted capacity, each with free tracks left, and detailed routing finished with no violation.
+Instances include tap, fill and decap cells and the buffers that repair adds. The total negative slack was 0 at both corners for every unit in the table except ``bfec_framer``, whose slow-corner setup misses (below).
 
-``bfec_handoff`` was laid out for the first time, from the netlist of ``202d781``, with ``PNR_CORES=8`` while the lock kept other layouts and syntheses off the machine. Its first attempt stopped at pin placement, because 24,404 pins do not fit the 14,052 positions that a core at 45% utilization has at every second track. ``syn/modules.mk`` therefore gives the handoff a core at 35% utilization and pins on every track. From floorplan to the corner report it took 29 min 19 s, and it peaked at 6.2 GB (6,246,468 kB) in detailed routing. Hold repair at the clock tree stage found 2,609 endpoints short and inserted 37,592 buffers. The global route first overflowed on 32,275 tracks and ended with one track over on one edge, and detailed routing finished with no violation. Its routed netlist (480,066 cells without tap and fill) left reset with every control output known in all 17 checks of ``make gls-reset-routed-bfec_handoff`` (7 s, 0.6 GB).
+The rows of ``48fc047`` come from one round of ``make pnr-<unit>`` with ``PNR_CORES=6``. ``bfec_handoff`` ran in the large lane, and the three small units ran one after another beside it, while simulations of other work kept the machine at a load of 10 to 52. Each of the four met setup and hold at both corners with no unrouted net and no router DRC violation, and in the same run its routed netlist was proved equal to its RTL and left reset with every control output known. ``bfec_bch_dec`` and ``bfec_outer_dec`` were routed from the same netlists as in their earlier layouts, and the router gave the same slacks to the tenth of a picosecond.
+
+.. list-table:: Run times of the layouts of ``48fc047`` (``make pnr-<unit> PNR_CORES=6``)
+   :header-rows: 1
+
+   * - Unit
+     - Floorplan to corner report
+     - Whole target
+     - Peak memory of the layout
+     - Hold buffers (clock tree, global route)
+   * - ``bfec_regs``
+     - 2 min 3 s
+     - 2 min 12 s
+     - 0.4 GB
+     - 371, 39
+   * - ``bfec_bch_dec``
+     - 4 min 46 s
+     - 11 min 12 s
+     - 0.5 GB
+     - 118, 50
+   * - ``bfec_outer_dec``
+     - 11 min 20 s
+     - 12 min 53 s
+     - 1.3 GB
+     - 117, 121
+   * - ``bfec_handoff``
+     - 30 min 18 s
+     - 34 min 46 s
+     - 6.1 GB (6,099,612 kB)
+     - 37,074, 6,139
+
+The whole target includes the equivalence check and the reset check, and for the handoff its synthesis (1 min 2 s with ``SYN_THREADS=6``). The three small units had been synthesized by ``make synth-<unit>`` just before. The equivalence check of ``bfec_bch_dec`` took 6 min 20 s at a load of about 50, against 1 min 38 s at ``cf9b300``.
+
+``bfec_handoff`` is laid out with its own settings from ``syn/modules.mk``, a core at 35% utilization and pins on every track. Its first attempt, at ``202d781``, stopped at pin placement, because 24,404 pins do not fit the 14,052 positions that a core at 45% utilization has at every second track. Hold repair found 2,672 endpoints short at the clock tree stage and inserted 37,074 buffers, then 1,268 after global route with 6,139 buffers. The global route first overflowed on 6,465 tracks and ended with one track over on one edge. Detailed routing, where the layout peaked, finished with no violation. The worst setup path at the slow corner keeps 44.7 ps. It runs from the input ``i_cw[671]`` into the adder tree of the correction count (``u_corr.leaf_r[27]``), and 25 of its cells are hold buffers (911 ps), because the clock reaches that register 348 ps after the ideal edge while the input's minimum delay of 20 ps is taken from the ideal edge. This is the framer's input problem (below) in a milder form. The routed netlist has 477,293 cells without tap and fill cells.
+
+``bfec_rx_out`` took 18 min 11 s from floorplan to the corner report at ``202d781`` with ``PNR_CORES=8``, and peaked at 3.1 GB. Its routed netlist was proved equal to its RTL and passed the reset check in the same run of ``make pnr-bfec_rx_out`` (22 min 13 s in all). Its fast-corner hold slack (9.6 ps) is below the 10 ps margin that hold repair aims at but not negative, so the layout passes. ``make pnr`` (both small units with synthesis and equivalence) took 6 min 51 s at ``cf9b300``. ``bfec_tx`` took 55 min 27 s with ``PNR_CORES=6`` on a machine at a load of 40 to 80, and peaked at 5.4 GB in detailed routing. Its global route first overflowed on 7,255 tracks and ended with 494 edges over their adjusted capacity, each with free tracks left, and detailed routing finished with no violation.
 
 ``bfec_framer`` was laid out for the first time, from the netlist of ``325ef47``, by ``make pnr-bfec_framer PNR_CORES=8`` with the default settings (its 11,567 pins fit at every second track). It took 45 min 17 s and peaked at 9.9 GB (9,882,372 kB), while a whole CI run shared the machine. Detailed routing finished with no violation and no unrouted net, and hold is met at both corners, but the slow corner misses setup by 77.3 ps (total -1,971.7 ps), so the target stopped before the equivalence check and the reset check of the routed netlist. The worst paths run from ``i_valid`` to the enables of the input word register ``word_r``. The clock reaches those registers 443 ps after the ideal edge, while the input's minimum delay of 20 ps is taken from an ideal launching clock, so hold repair put about 450 ps of buffers on the input paths (57 hold buffers on the worst one), on top of the 833 ps input budget. This is the drain's hold problem again, seen from the setup side. Inside ``bfec_top`` the input comes from ``llr_valid_r`` on the same clock tree. This was one attempt, and a second (input delays that include the launching clock's latency, or fewer loads on the enable) has not been run.
 
@@ -634,7 +669,7 @@ The two inner decoder sub-modules were proved equal to their RTL by the last ste
 Units not laid out whole
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-We do not lay out ``bfec_ldpc_dec`` (1,775,709 cells) or ``bfec_sc_window`` (2,190,336 cells and 224 macros) whole. ``bfec_handoff``, with 376,436 cells, took 29 minutes and 6.2 GB on 8 cores. At the same memory for each cell the inner decoder would need about 29 GB and the window more, against 24 GB on a shared machine, and at the same time for each cell the inner decoder alone would take over two hours. Of their parts, one check-node unit (``bfec_ldpc_cnu``) and one layer stage (``bfec_ldpc_layer``, ``LAYER=0``) of the inner decoder are laid out, at ``da9d0d1``, and of the window only the drain, which met both corners in its second attempt (above).
+We do not lay out ``bfec_ldpc_dec`` (1,775,709 cells) or ``bfec_sc_window`` (2,190,336 cells and 224 macros) whole. ``bfec_handoff``, with 376,525 cells, took 30 minutes and 6.1 GB on 6 cores at ``48fc047``. At the same memory for each cell the inner decoder would need about 29 GB and the window more, against 24 GB on a shared machine, and at the same time for each cell the inner decoder alone would take over two hours. Of their parts, one check-node unit (``bfec_ldpc_cnu``) and one layer stage (``bfec_ldpc_layer``, ``LAYER=0``) of the inner decoder are laid out, at ``da9d0d1``, and of the window only the drain, which met both corners in its second attempt (above).
 
 Equivalence
 -----------
@@ -647,26 +682,26 @@ Equivalence
    * - Unit
      - Result
      - Wall time
-   * - ``bfec_regs`` (``202d781``)
-     - equivalent
-     - 8 s
-   * - ``bfec_bch_dec``
-     - equivalent
-     - 1 min 38 s
-   * - ``bfec_outer_dec``
-     - equivalent
-     - 1 min 13 s
+   * - ``bfec_regs`` (``48fc047``)
+     - equivalent (72 compare points)
+     - 7 s
+   * - ``bfec_bch_dec`` (``48fc047``)
+     - equivalent (34 compare points)
+     - 6 min 20 s, 2.3 GB
+   * - ``bfec_outer_dec`` (``48fc047``)
+     - equivalent (65 compare points)
+     - 1 min 28 s, 2.2 GB
    * - ``bfec_rx_out`` (``202d781``)
      - equivalent
      - 4 min
-   * - ``bfec_tx``
+   * - ``bfec_tx`` (``cf9b300`` or earlier)
      - equivalent (1,157 compare points)
      - 30 min 39 s, 4.7 GB
-   * - ``bfec_handoff`` (``202d781``)
-     - equivalent
-     - 4 min 52 s, 5.4 GB
+   * - ``bfec_handoff`` (``48fc047``)
+     - equivalent (9,364 compare points)
+     - 3 min 19 s, 5.9 GB
 
-The handoff was checked by ``make eq-bfec_handoff`` after its layout, and ``bfec_regs`` and ``bfec_rx_out`` by ``make pnr-<unit>``. The other rows describe ``cf9b300`` or earlier. To show that the check can fail, one ``AND2`` in a copy of the routed ``bfec_regs`` netlist was turned into an ``OR2``, and the check reported the copy not equivalent (exit 1).
+Every row but that of ``bfec_tx`` was checked by ``make pnr-<unit>`` in the same run as the layout. To show that the check can fail, one ``AND2`` in a copy of the routed ``bfec_regs`` netlist of ``202d781`` was turned into an ``OR2``, and the check reported the copy not equivalent (exit 1).
 
 Gate-level simulation
 ---------------------
@@ -690,27 +725,27 @@ Before this run the handoff bench left ``i_llr_valid`` and ``i_llr`` open, and t
    * - ``bfec_regs``
      - every output
      - pass
-     - pass
+     - pass, ``48fc047``
    * - ``bfec_bch_dec``
      - ``o_valid``
      - pass
-     - pass
+     - pass, ``48fc047``
    * - ``bfec_outer_dec``
      - ``o_res_valid``
      - pass
-     - not run
+     - pass, ``48fc047``
    * - ``bfec_rx_out``
      - ``o_tvalid``, ``o_tlast``, ``o_tuser`` and the seven event outputs
      - pass
-     - not run
+     - pass, ``202d781``
    * - ``bfec_tx``
      - ``o_tx_tready``, ``o_line_valid`` and the three event outputs
      - pass
-     - pass
+     - pass, ``cf9b300`` or earlier
    * - ``bfec_handoff``
      - block strobes, ``o_eos``, the tile, row and column syndrome valids, ``o_ev_inner_corr``
      - pass
-     - pass, ``202d781``
+     - pass, ``48fc047``
    * - ``bfec_framer``
      - ``o_valid``, ``o_eos``, ``o_locked``, ``o_inverted`` and the three event outputs
      - pass
@@ -724,7 +759,7 @@ Before this run the handoff bench left ``i_llr_valid`` and ``i_llr`` open, and t
      - pass (joined from its parts)
      - not laid out
 
-The routed results of ``bfec_bch_dec`` and ``bfec_tx`` come from their layouts of ``cf9b300`` or earlier. Those of ``bfec_regs`` (``make pnr-bfec_regs``) and ``bfec_handoff`` (``make gls-reset-routed-bfec_handoff``, 7 s, 0.6 GB) come from their layouts of ``202d781``.
+The routed results of ``48fc047`` and of ``bfec_rx_out`` were obtained by ``make pnr-<unit>`` in the same run as the layout, and that of ``bfec_tx`` on its layout of ``cf9b300`` or earlier. The routed ``bfec_outer_dec`` was checked for the first time at ``48fc047``.
 
 ``make gls-reset-bfec_top`` runs the same check on the linked netlist (5,493,414 cells), with the eight control outputs of ``bfec_top``: ``o_rx_tvalid``, ``o_rx_tlast``, ``o_rx_tuser``, ``o_tx_tready``, ``o_line_valid``, ``o_pready``, ``o_pslverr`` and ``o_irq``. All 17 checks passed, in 56 s and 7.0 GB.
 
@@ -842,9 +877,8 @@ Not run
 
 - A second layout of ``bfec_framer``, and the equivalence and reset checks of its routed netlist, which ``make pnr-bfec_framer`` runs only after the slack check passes.
 - Layout of ``bfec_ldpc_dec`` and ``bfec_sc_window`` whole (see Units not laid out whole), and of ``bfec_ldpc_codeword`` and the window parts other than the drain.
-- ``bfec_tx`` again on the current design. Its layout describes ``cf9b300`` or earlier.
-- Layouts at ``325ef47``. The routed ``bfec_regs`` and ``bfec_handoff`` describe ``202d781``, and their RTL has changed since for the boundary registers.
+- ``bfec_tx`` again on the current design. Its layout describes ``cf9b300`` or earlier, before its path resets were registered (``c65801d``).
+- ``bfec_rx_out`` again. Its layout describes ``202d781``, and since then only constants of ``bfec_pkg`` have changed among its sources.
 - Equivalence of any netlist of ``make synth`` before layout. The full design is not checked for equivalence as a whole.
-- The reset check on the routed netlist of ``bfec_outer_dec``, which was not laid out again.
 - A timing of the linked design with its large nets buffered. The negative paths between units above are therefore judged by where they lose their time, not by a closed figure.
 - A gate-level run of any top-level case other than the noise-free one.
