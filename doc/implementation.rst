@@ -795,7 +795,7 @@ Before this run the handoff bench left ``i_llr_valid`` and ``i_llr`` open, and t
      - pass (joined from its parts)
      - not laid out
 
-The routed results of ``48fc047`` and of ``bfec_rx_out`` were obtained by ``make pnr-<unit>`` in the same run as the layout, and that of ``bfec_tx`` on its layout of ``cf9b300`` or earlier. The routed ``bfec_outer_dec`` was checked for the first time at ``48fc047``.
+The routed results of ``48fc047`` and of ``bfec_rx_out`` were obtained by ``make pnr-<unit>`` in the same run as the layout, and that of ``bfec_tx`` on its layout of ``cf9b300`` or earlier. The routed ``bfec_outer_dec`` was checked for the first time at ``48fc047``. The four routed netlists of ``48fc047`` passed again by ``make gls-reset-routed-<unit>`` after ``86c1a3e``, which fails a simulation on any error line in its log and not only on its exit status.
 
 ``make gls-reset-bfec_top`` runs the same check on the linked netlist (5,493,414 cells), with the eight control outputs of ``bfec_top``: ``o_rx_tvalid``, ``o_rx_tlast``, ``o_rx_tuser``, ``o_tx_tready``, ``o_line_valid``, ``o_pready``, ``o_pslverr`` and ``o_irq``. All 17 checks passed, in 56 s and 7.0 GB.
 
