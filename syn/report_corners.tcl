@@ -50,5 +50,11 @@ foreach corner $::env(CORNERS) {
   report_checks -path_delay min -corner $corner -group_path_count 3 \
     > $::env(REPORTS_DIR)/corner_${corner}_hold.rpt
 }
+
+# CLOCK INSERTION
+# A part's minimum input delay is set from its own insertion delay (see the part's constraints).
+foreach corner $::env(CORNERS) {
+  report_clock_latency -corner $corner > $::env(REPORTS_DIR)/corner_${corner}_latency.rpt
+}
 report_check_types -max_slew -max_capacitance -max_fanout -violators \
   > $::env(REPORTS_DIR)/corner_drv.rpt
