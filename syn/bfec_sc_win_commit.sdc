@@ -1,7 +1,31 @@
 # WINDOW PORT BUDGETS
 # Read after bfec.sdc when the commit stages are built alone. These ports meet a register or
 # a short path of the neighbouring part inside the window, not another unit.
+
+# Slot table: the window's own slot table register, wired straight in
 set_input_delay -max 100 -clock core_clk [get_ports {i_slot_tab*}]
-set_input_delay -max 300 -clock core_clk [get_ports {i_dq_count* i_query_bit*}]
+
+# Queue counts: the delta queues' valid registers through a four-entry count
+set_input_delay -max 300 -clock core_clk [get_ports {i_dq_count*}]
+
+# Stale bits: this part's query registers, then the tracker's select of one bit in 2,048. The
+# tracker gets 200 ps for the launch and 300 ps for the capture here (one OR into the stale
+# register), so the bits arrive at most 200 ps plus its 1,533 ps after the edge.
+set_input_delay -max 1733 -clock core_clk [get_ports {i_query_bit*}]
+
+# Commit bits into the records' ring registers, returns into the scheduler's replay registers.
+# The queries are query register outputs with no logic. Timed here against an ideal capture
+# they would carry this part's own clock insertion delay, so they share the loose budget and
+# the tracker's constraints take the launch as 200 ps.
 set_output_delay -max 300 -clock core_clk [get_ports {o_commit* o_ret_stale* o_ret_code* o_query_*}]
+
+# Pushes: straight into the delta queues' input stage
 set_output_delay -max 100 -clock core_clk [get_ports {o_push*}]
+
+# HOLD AT THE INPUTS
+# Every input is launched by a register on the window's clock tree: the feed by the records'
+# ring, the rest as above. The first stage takes the feed straight into registers, so an
+# input delay from an ideal clock makes hold repair buffer thousands of direct paths, as it
+# did on the drain. The minimum delay is the drain's, whose tree is smaller than this part's
+# (9,336 against 14,776 flops).
+set_input_delay -min 120 -clock core_clk [all_inputs -no_clocks]
