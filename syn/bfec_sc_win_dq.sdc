@@ -12,6 +12,6 @@ set_output_delay -max 300 -clock core_clk [get_ports {o_query_hit*}]
 # Every input is launched by a register on the window's clock tree: the pushes by the commit
 # stages' update registers, the queries as above. The queues' input stage takes the pushes
 # straight into registers, so an input delay from an ideal clock makes hold repair buffer
-# thousands of direct paths, as it did on the drain. The minimum delay is the drain's, whose
-# tree is smaller than this part's (9,336 against 12,128 flops).
-set_input_delay -min 120 -clock core_clk [all_inputs -no_clocks]
+# thousands of direct paths, as it did on the drain. The minimum delay is this part's own
+# smallest insertion delay, 126 ps at BC on its layout, less 20 ps for skew between branches.
+set_input_delay -min 100 -clock core_clk [all_inputs -no_clocks]
