@@ -8,15 +8,13 @@ set_input_delay -max 100 -clock core_clk [get_ports {i_slot_tab*}]
 # Queue counts: the delta queues' valid registers through a four-entry count
 set_input_delay -max 300 -clock core_clk [get_ports {i_dq_count*}]
 
-# Stale bits: this part's query registers, then the tracker's select of one bit in 2,048. The
-# tracker gets 200 ps for the launch and 300 ps for the capture here (one OR into the stale
-# register), so the bits arrive at most 200 ps plus its 1,533 ps after the edge.
+# Stale bits: this part's query registers, then the tracker's select of one bit in 2,048, then
+# one OR into the stale registers here. The capture needs little, so the bits may arrive late.
 set_input_delay -max 1733 -clock core_clk [get_ports {i_query_bit*}]
 
 # Commit bits into the records' ring registers, returns into the scheduler's replay registers.
-# The queries are query register outputs with no logic. Timed here against an ideal capture
-# they would carry this part's own clock insertion delay, so they share the loose budget and
-# the tracker's constraints take the launch as 200 ps.
+# The queries are query register outputs with no logic and share the loose budget. The
+# tracker's constraints take their launch and the stale bits' capture from this part's layout.
 set_output_delay -max 300 -clock core_clk [get_ports {o_commit* o_ret_stale* o_ret_code* o_query_*}]
 
 # Pushes: straight into the delta queues' input stage

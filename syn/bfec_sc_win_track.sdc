@@ -1,18 +1,25 @@
 # WINDOW PORT BUDGETS
-# Read after bfec.sdc when the tracker is built alone.
+# Read after bfec.sdc when the tracker is built alone. The query path leaves the commit stages'
+# query registers and returns into their stale registers, so both ends come from the commit
+# stages' own layout, timed in its clock: the queries leave at 1,056 ps at WC and the stale bits
+# must be in by 1,828 ps, which leaves this part 772 ps.
 
 # Queries: the commit stages' query registers, wired out with no logic
-set_input_delay -max 200 -clock core_clk [get_ports {i_query_*}]
+set_input_delay -max 1060 -clock core_clk [get_ports {i_query_*}]
 
 # Stale bits: one OR into the commit stages' stale registers
-set_output_delay -max 300 -clock core_clk [get_ports {o_query_bit*}]
+set_output_delay -max 210 -clock core_clk [get_ports {o_query_bit*}]
 
-# Slot table, issues and marks: the window's slot table register, the scheduler's issue
-# register and the commit stages' mark register, each wired straight in
-set_input_delay -max 200 -clock core_clk [get_ports {i_set_slot* i_issue* i_mark*}]
+# Slot table and issues: the window's slot table register and the scheduler's issue register,
+# wired straight in
+set_input_delay -max 300 -clock core_clk [get_ports {i_set_slot* i_issue*}]
+
+# Marks: the commit stages' mark register, which their layout delivers by 728 ps at WC
+set_input_delay -max 730 -clock core_clk [get_ports {i_mark*}]
 
 # Queued flags: the delta queues' compare of the issue against every queued entry. Their
-# layout puts the flags 940 ps after the queries, which arrive 300 ps after the edge.
+# layout puts the flags 940 ps after the queries, which the scheduler's layout delivers within
+# 300 ps of the edge.
 set_input_delay -max 1300 -clock core_clk [get_ports {i_queued*}]
 
 # The inputs reach the stale bits only through the decodes of the issue, mark and query, so
