@@ -206,7 +206,7 @@ Full design
 
 ``make synth`` builds the full design bottom-up. Every unit of ``bfec_top`` is synthesized alone, as by ``make synth-<unit>``. ``bfec_top`` is then synthesized with the units as black boxes, which leaves its own logic: the LLR input register, the registered receive resets with their copies for the window, and the port gates of the output stage. The top netlist is linked over the unit netlists as they are, with nothing synthesized again, and timed as a whole at the slow corner with ``syn/bfec.sdc``. Results go to ``build/syn/bfec_top/linked``, and ``build/syn/bfec_top/netlists.f`` lists the netlists that make up the design. A unit netlist is built again only when its sources, the constraints or the synthesis script change.
 
-We do not synthesize ``bfec_sc_window`` whole, because it needed 14.5 GiB alone at ``cf9b300``. Its parts (``syn/modules.mk``) are synthesized alone instead: the scheduler, syndrome store, records, commit stage, tracker, delta queues, block memory, drain and one ``bfec_bch_dec``, which the ten decoder instances share. The window top is synthesized with these as black boxes and its flip logic built in, and the part netlists are appended to its own. A part taken alone gets the unit port budget on every port, unless ``syn/modules.mk`` names its own constraints (the commit stage and the delta queues).
+We do not synthesize ``bfec_sc_window`` whole, because it needed 14.5 GiB alone at ``cf9b300``. Its parts (``syn/modules.mk``) are synthesized alone instead: the scheduler, syndrome store, records, commit stage, tracker, delta queues, block memory, drain and one ``bfec_bch_dec``, which the ten decoder instances share. The window top is synthesized with these as black boxes and its flip logic built in, and the part netlists are appended to its own. A part taken alone gets the unit port budget on every port, unless ``syn/modules.mk`` names its own constraints (the commit stage, tracker, delta queues and drain).
 
 Two full runs were made. The first describes commit ``202d781``. The second describes ``325ef47``, which adds the boundary registers below, the window's second timing pass on its commit stage and delta queues, and the lane-field fix of the block memory (see Gate-level simulation). For the second run, the netlists of ``bfec_regs``, ``bfec_handoff`` and ``bfec_top`` were built from ``5890599``, whose sources for these three are those of ``325ef47``. The commit stage, delta queues, block memory and window top were synthesized again (``make -j3 SYN_THREADS=3 synth``, 12 min 12 s with the link), and every other netlist was kept from the first run. Both links ran with ``tools/time_top.tcl`` as committed in ``4638fcc``.
 
@@ -365,7 +365,7 @@ Sub-module tops
 
 ``syn/modules.mk`` names the sub-modules that synthesis and the router take as tops, with their file lists, parameter overrides (``NAME=VALUE``) and layout settings. ``make synth-<module>``, ``make pnr-<module>`` and ``make eq-<module>`` work on them as on a unit. The window parts have thousands of pins on a small core, so their pins take every routing track.
 
-The window parts below were built by ``make synth`` and describe commit ``325ef47``. The scheduler and tracker were synthesized for ``202d781`` with 2 threads beside the large units, and the commit stage, delta queues and block memory again for ``325ef47`` with 3 threads each, on a machine with little else running. The commit stage and delta queues now read their own port budgets (``syn/bfec_sc_win_commit.sdc``, ``syn/bfec_sc_win_dq.sdc``). The syndrome store, records and drain are unchanged since ``cf9b300`` and kept their netlists, with the figures of the build that made them.
+The window parts below were built by ``make synth`` and describe commit ``325ef47``. The scheduler and tracker were synthesized for ``202d781`` with 2 threads beside the large units, and the commit stage, delta queues and block memory again for ``325ef47`` with 3 threads each, on a machine with little else running. The commit stage and delta queues now read their own port budgets (``syn/bfec_sc_win_commit.sdc``, ``syn/bfec_sc_win_dq.sdc``), and so does the tracker (``syn/bfec_sc_win_track.sdc``, see Layout). The syndrome store, records and drain are unchanged since ``cf9b300`` and kept their netlists, with the figures of the build that made them.
 
 .. list-table:: Sub-modules synthesized alone at the slow corner (``make synth-<module>``)
    :header-rows: 1
@@ -566,6 +566,7 @@ Sub-modules are laid out by ``make pnr-<module>`` with the same config and const
 
    * - Module
      - Size
+     - Commit
      - Die (um)
      - Instances
      - Signal nets
@@ -575,9 +576,12 @@ Sub-modules are laid out by ``make pnr-<module>`` with the same config and const
      - WC hold (ps)
      - BC setup (ps)
      - BC hold (ps)
-     - Layout time
+     - Time
+     - Peak memory (GB)
+     - ``PNR_CORES``
    * - ``bfec_sc_win_drain``
      - full
+     - ``cf9b300``
      - 146.4 x 146.4
      - 189,364
      - 126,051
@@ -588,8 +592,11 @@ Sub-modules are laid out by ``make pnr-<module>`` with the same config and const
      - 895.1
      - -53.1
      - 36 min 42 s
+     - not recorded
+     - not recorded
    * - ``bfec_sc_win_drain``, second attempt
      - full, ``syn/bfec_sc_win_drain.sdc``
+     - ``a83832a``
      - 146.4 x 146.4
      - 174,414
      - 90,689
@@ -599,9 +606,57 @@ Sub-modules are laid out by ``make pnr-<module>`` with the same config and const
      - 44.5
      - 897.0
      - 18.5
-     - 3 min 51 s with equivalence
+     - 3 min 51 s with synthesis and equivalence
+     - 2.0
+     - 8
+   * - ``bfec_sc_win_sched``
+     - full
+     - ``48fc047``
+     - 47.2 x 47.2
+     - 15,132
+     - 6,912
+     - 0
+     - 0
+     - 153.9
+     - 68.6
+     - 699.8
+     - 27.7
+     - 1 min 42 s with synthesis and equivalence
+     - 0.43
+     - 6
+   * - ``bfec_sc_win_dq``
+     - full, ``syn/bfec_sc_win_dq.sdc``
+     - ``48fc047``
+     - 180.4 x 180.4
+     - 287,531
+     - 176,157
+     - 0
+     - 0
+     - 493.2
+     - 64.4
+     - 865.8
+     - 33.9
+     - 9 min 6 s with equivalence
+     - 2.4
+     - 6
+   * - ``bfec_sc_win_commit``
+     - full, ``syn/bfec_sc_win_commit.sdc``
+     - ``48fc047``
+     - 276.7 x 276.7
+     - 695,147
+     - 330,309
+     - 0
+     - 0
+     - 94.8
+     - 43.9
+     - 250.4
+     - 11.8
+     - 23 min 17 s with equivalence
+     - 4.8
+     - 6
    * - ``bfec_ldpc_cnu``
      - one check-node unit
+     - ``da9d0d1``
      - 39.7 x 39.7
      - 10,842
      - 5,711
@@ -612,8 +667,11 @@ Sub-modules are laid out by ``make pnr-<module>`` with the same config and const
      - 774.7
      - 13.8
      - 4 min 55 s
+     - not recorded
+     - not recorded
    * - ``bfec_ldpc_layer``
      - one layer stage of one codeword (``LAYER=0``)
+     - ``da9d0d1``
      - 149.2 x 149.2
      - 184,452
      - 108,648
@@ -624,17 +682,47 @@ Sub-modules are laid out by ``make pnr-<module>`` with the same config and const
      - 702.0
      - 21.7
      - 23 min 17 s
+     - not recorded
+     - not recorded
+   * - ``bfec_ldpc_cnu``
+     - one check-node unit
+     - ``48fc047``
+     - 39.7 x 39.7
+     - 10,842
+     - 5,711
+     - 0
+     - 0
+     - 306.5
+     - 42.2
+     - 774.7
+     - 13.8
+     - 1 min 35 s with synthesis and equivalence
+     - 0.41
+     - 6
 
 ``bfec_sc_win_drain`` misses hold at both corners on about 8,000 endpoints, by up to 53 ps, in the table's attempt from commit ``cf9b300``. Each is a path from an input port, which the constraints give a minimum delay of 20 ps, through a few gates into a row register whose clock arrives 140 ps (BC) or 218 ps (WC) after the ideal edge. Hold repair inserted 16,684 buffers at the clock tree stage and stopped at its buffer limit. The input budget assumes an ideal clock at the launching neighbour, while the router measures a propagated clock at the capturing register, so a block whose inputs feed registers almost directly misses hold by about its clock insertion delay. Equivalence and the reset check were not run on the drain, because ``make pnr-<module>`` stops at the failed slack check.
 
 Inside the window every drain input is launched by a block memory macro or a register on the same clock tree as the drain's rows. For the second attempt ``syn/bfec_sc_win_drain.sdc`` is therefore read after ``syn/bfec.sdc`` for the drain alone, by synthesis and layout. It gives every input a minimum delay of 120 ps, the smaller insertion delay of the first attempt less 20 ps for skew between branches. The units keep their constraints and port budgets. Synthesis does not time hold, so the drain netlist was kept and not synthesized again for this file. The second attempt was laid out from commit ``a83832a`` (the drain's RTL is that of ``325ef47``) by ``make pnr-bfec_sc_win_drain PNR_CORES=8`` with the machine to itself. It met setup and hold at both corners with no unrouted net and no router DRC violation, and its routed netlist was proved equal to its RTL. It took 3 min 51 s from synthesis to the equivalence verdict and peaked at 2.0 GB, against 36 min 42 s for the first attempt, whose hold repair had inserted 16,684 buffers. The reset check is run by ``make pnr-<unit>`` for units only, so it was not run on the drain.
 
-The two inner decoder sub-modules were proved equal to their RTL by the last step of ``make pnr-<module>``, ``bfec_ldpc_cnu`` in 24 s and ``bfec_ldpc_layer`` in 1 min 22 s. They were synthesized with 4,522 cells (652 flops) and 73,655 cells (10,944 flops), with 241 ps and 139 ps of slack by the estimate.
+The other rows were laid out from the RTL of ``48fc047``, which holds the two decoder changes after ``da9d0d1`` (the odd tree node and the last message-delay stage). Each ran as ``make pnr-<module> PNR_CORES=6`` while a unit layout held the large lane, on a machine shared by the whole team at a load of 40 or more. The time runs from the start of the target to the equivalence verdict, with synthesis where the netlist was out of date, and the peak is the resident memory of the largest process. Every one of these routed netlists was proved equal to its RTL by the last step of the target.
+
+The scheduler keeps the unit budget on every port. Its outputs leave registers, and its worst path at WC runs from the window's launch strobe ``i_start``, with 833 ps of input budget, into the issue register.
+
+The delta queues read ``syn/bfec_sc_win_dq.sdc``. The queries come from the scheduler's issue register, the slot through the window top's select on the slot table, and the hits go into the tracker's stale bits, so each side keeps 300 ps. Every input is launched by a register on the window's clock tree, and the input stage takes the pushes straight into registers, so the inputs also get a minimum delay. The layout used the drain's 120 ps. Its own clock reaches its registers 126 ps after the ideal edge at BC at the earliest (205 ps at WC), so the drain's rule gives 106 ps, and the file now says 100 ps. The same routed layout timed again with 100 ps keeps 44.4 ps of hold slack at WC and 31.0 ps at BC, on a push into the input stage. One minimum delay cannot follow both corners, so hold repair still buffered the input paths at WC, where the clock arrives about 100 ps later than at BC. It inserted 24,180 buffers at the clock tree stage, where it stopped at its buffer limit, and 27,927 after global routing, and the slack check still passed.
+
+The commit stages read ``syn/bfec_sc_win_commit.sdc``. Its stale-bit inputs used to have 300 ps, which no tracker can meet, because the query path starts at the commit stages' own query registers and passes the tracker's select of one bit in 2,048. They now arrive at 1,733 ps and go through one OR into the stale registers. That capture is the worst setup path at WC, with 94.8 ps to spare. The inputs keep the drain's minimum delay of 120 ps, below the 144 ps that the part's earliest insertion (164 ps at BC) would allow. Hold repair inserted 8,496 buffers at the clock tree stage and 3,928 after global routing, and the worst hold paths left are register to register between stages (``p2_value_r`` to ``u_value_r``, 11.8 ps at BC). At 4.8 GB this layout used more than the 4 GB that the small lane allows for.
+
+The check-node unit gave the same figures on the RTL of ``48fc047`` as on that of ``da9d0d1``, and its netlist has the same 4,522 cells and 652 flops, so the odd tree node changed no gate count.
 
 Units not laid out whole
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-We do not lay out ``bfec_ldpc_dec`` (1,775,709 cells) or ``bfec_sc_window`` (2,190,336 cells and 224 macros) whole. ``bfec_handoff``, with 376,436 cells, took 29 minutes and 6.2 GB on 8 cores. At the same memory for each cell the inner decoder would need about 29 GB and the window more, against 24 GB on a shared machine, and at the same time for each cell the inner decoder alone would take over two hours. Of their parts, one check-node unit (``bfec_ldpc_cnu``) and one layer stage (``bfec_ldpc_layer``, ``LAYER=0``) of the inner decoder are laid out, at ``da9d0d1``, and of the window only the drain, which met both corners in its second attempt (above).
+We do not lay out ``bfec_ldpc_dec`` (1,775,709 cells) or ``bfec_sc_window`` (2,190,336 cells and 224 macros) whole. ``bfec_handoff``, with 376,436 cells, took 29 minutes and 6.2 GB on 8 cores. At the same memory for each cell the inner decoder would need about 29 GB and the window more, against 24 GB on a shared machine, and at the same time for each cell the inner decoder alone would take over two hours. Their parts are laid out alone instead (see the table above):
+
+- Inner decoder: one check-node unit (``bfec_ldpc_cnu``, 4,522 cells) at ``48fc047`` and at ``da9d0d1``, and one layer stage of one codeword (``bfec_ldpc_layer``, ``LAYER=0``) at ``da9d0d1``. Not laid out: ``bfec_ldpc_codeword``, a large-lane job.
+- Window: the scheduler (6,197 cells), delta queues (100,866) and commit stages (264,519) at ``48fc047``, and the drain (65,533) at ``325ef47``. Not laid out this round: the syndrome store (694,140 cells) and the block memory (451,365 cells, 224 macros), which belong to the large lane, and the window top with its flip logic.
+
+Every part listed met setup and hold at both corners, with no unrouted net and no router DRC violation, and was proved equal to its RTL. A part alone is timed against its own clock tree and its neighbours' budgets, so the window's paths between parts are closed only as far as those budgets hold. One does not. The delta queue counts leave the queues' valid registers 405 ps after their clock at WC (the queues' layout, with the unit budget on ``o_count``), and the commit stages take 1,747 ps from ``i_dq_count`` to their decision registers (their layout, which assumes the counts 300 ps after the edge). With setup and the 50 ps uncertainty the path between the two layouts is about 130 ps longer than the period, before the wire between the parts. The queues used their loose output budget for small buffers, so a tighter ``o_count`` budget for the queues would win back part of it, and this has not been tried.
 
 Equivalence
 -----------
@@ -665,8 +753,29 @@ Equivalence
    * - ``bfec_handoff`` (``202d781``)
      - equivalent
      - 4 min 52 s, 5.4 GB
+   * - ``bfec_sc_win_drain`` (``325ef47``, second attempt)
+     - equivalent
+     - not recorded
+   * - ``bfec_ldpc_cnu`` (``da9d0d1``)
+     - equivalent
+     - 24 s
+   * - ``bfec_ldpc_layer`` (``da9d0d1``)
+     - equivalent
+     - 1 min 22 s
+   * - ``bfec_sc_win_sched`` (``48fc047``)
+     - equivalent
+     - 10 s
+   * - ``bfec_sc_win_dq`` (``48fc047``)
+     - equivalent
+     - 1 min 5 s
+   * - ``bfec_sc_win_commit`` (``48fc047``)
+     - equivalent
+     - 4 min 14 s
+   * - ``bfec_ldpc_cnu`` (``48fc047``)
+     - equivalent
+     - 6 s
 
-The handoff was checked by ``make eq-bfec_handoff`` after its layout, and ``bfec_regs`` and ``bfec_rx_out`` by ``make pnr-<unit>``. The other rows describe ``cf9b300`` or earlier. To show that the check can fail, one ``AND2`` in a copy of the routed ``bfec_regs`` netlist was turned into an ``OR2``, and the check reported the copy not equivalent (exit 1).
+The handoff was checked by ``make eq-bfec_handoff`` after its layout, and ``bfec_regs``, ``bfec_rx_out`` and the sub-modules by ``make pnr-<unit>`` and ``make pnr-<module>``. The other rows describe ``cf9b300`` or earlier. To show that the check can fail, one ``AND2`` in a copy of the routed ``bfec_regs`` netlist was turned into an ``OR2``, and the check reported the copy not equivalent (exit 1).
 
 Gate-level simulation
 ---------------------
@@ -841,7 +950,8 @@ Not run
 -------
 
 - A second layout of ``bfec_framer``, and the equivalence and reset checks of its routed netlist, which ``make pnr-bfec_framer`` runs only after the slack check passes.
-- Layout of ``bfec_ldpc_dec`` and ``bfec_sc_window`` whole (see Units not laid out whole), and of ``bfec_ldpc_codeword`` and the window parts other than the drain.
+- Layout of ``bfec_ldpc_dec`` and ``bfec_sc_window`` whole, and of ``bfec_ldpc_codeword``, the syndrome store, the block memory and the window parts named under Units not laid out whole.
+- The reset check on the routed netlists of the sub-modules, which ``make pnr-<module>`` does not run.
 - ``bfec_tx`` again on the current design. Its layout describes ``cf9b300`` or earlier.
 - Layouts at ``325ef47``. The routed ``bfec_regs`` and ``bfec_handoff`` describe ``202d781``, and their RTL has changed since for the boundary registers.
 - Equivalence of any netlist of ``make synth`` before layout. The full design is not checked for equivalence as a whole.
