@@ -699,6 +699,21 @@ Sub-modules are laid out by ``make pnr-<module>`` with the same config and const
      - 1 min 35 s with synthesis and equivalence
      - 0.41
      - 6
+   * - ``bfec_ldpc_layer``
+     - one layer stage of one codeword (``LAYER=0``)
+     - ``48fc047``
+     - 151.0 x 151.0
+     - 191,393
+     - 114,856
+     - 0
+     - 0
+     - 428.6
+     - 62.9
+     - 846.9
+     - 24.6
+     - 6 min 19 s with synthesis and equivalence
+     - 1.6
+     - 6
 
 ``bfec_sc_win_drain`` misses hold at both corners on about 8,000 endpoints, by up to 53 ps, in the table's attempt from commit ``cf9b300``. Each is a path from an input port, which the constraints give a minimum delay of 20 ps, through a few gates into a row register whose clock arrives 140 ps (BC) or 218 ps (WC) after the ideal edge. Hold repair inserted 16,684 buffers at the clock tree stage and stopped at its buffer limit. The input budget assumes an ideal clock at the launching neighbour, while the router measures a propagated clock at the capturing register, so a block whose inputs feed registers almost directly misses hold by about its clock insertion delay. Equivalence and the reset check were not run on the drain, because ``make pnr-<module>`` stops at the failed slack check.
 
@@ -712,14 +727,14 @@ The delta queues read ``syn/bfec_sc_win_dq.sdc``. The queries come from the sche
 
 The commit stages read ``syn/bfec_sc_win_commit.sdc``. Its stale-bit inputs used to have 300 ps, which no tracker can meet, because the query path starts at the commit stages' own query registers and passes the tracker's select of one bit in 2,048. They now arrive at 1,733 ps and go through one OR into the stale registers. That capture is the worst setup path at WC, with 94.8 ps to spare. The inputs keep the drain's minimum delay of 120 ps, below the 144 ps that the part's earliest insertion (164 ps at BC) would allow. Hold repair inserted 8,496 buffers at the clock tree stage and 3,928 after global routing, and the worst hold paths left are register to register between stages (``p2_value_r`` to ``u_value_r``, 11.8 ps at BC). At 4.8 GB this layout used more than the 4 GB that the small lane allows for.
 
-The check-node unit gave the same figures on the RTL of ``48fc047`` as on that of ``da9d0d1``, and its netlist has the same 4,522 cells and 652 flops, so the odd tree node changed no gate count.
+The check-node unit gave the same figures on the RTL of ``48fc047`` as on that of ``da9d0d1``, and its netlist has the same 4,522 cells and 652 flops, so the odd tree node changed no gate count. The layer stage now registers its messages inside the stage. Its netlist has 75,154 cells and 11,456 flops against 73,655 and 10,944 at ``da9d0d1``, and its setup slack at WC grew from 126.5 to 428.6 ps, with the worst path from ``i_post`` into a check-node register.
 
 Units not laid out whole
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 We do not lay out ``bfec_ldpc_dec`` (1,775,709 cells) or ``bfec_sc_window`` (2,190,336 cells and 224 macros) whole. ``bfec_handoff``, with 376,436 cells, took 29 minutes and 6.2 GB on 8 cores. At the same memory for each cell the inner decoder would need about 29 GB and the window more, against 24 GB on a shared machine, and at the same time for each cell the inner decoder alone would take over two hours. Their parts are laid out alone instead (see the table above):
 
-- Inner decoder: one check-node unit (``bfec_ldpc_cnu``, 4,522 cells) at ``48fc047`` and at ``da9d0d1``, and one layer stage of one codeword (``bfec_ldpc_layer``, ``LAYER=0``) at ``da9d0d1``. Not laid out: ``bfec_ldpc_codeword``, a large-lane job.
+- Inner decoder: one check-node unit (``bfec_ldpc_cnu``, 4,522 cells) and one layer stage of one codeword (``bfec_ldpc_layer`` with ``LAYER=0``, 75,154 cells), each at ``48fc047`` and before at ``da9d0d1``. Not laid out this round: ``bfec_ldpc_codeword``, a large-lane job.
 - Window: the scheduler (6,197 cells), delta queues (100,866) and commit stages (264,519) at ``48fc047``, and the drain (65,533) at ``325ef47``. Not laid out this round: the syndrome store (694,140 cells) and the block memory (451,365 cells, 224 macros), which belong to the large lane, and the window top with its flip logic.
 
 Every part listed met setup and hold at both corners, with no unrouted net and no router DRC violation, and was proved equal to its RTL. A part alone is timed against its own clock tree and its neighbours' budgets, so the window's paths between parts are closed only as far as those budgets hold. One does not. The delta queue counts leave the queues' valid registers 405 ps after their clock at WC (the queues' layout, with the unit budget on ``o_count``), and the commit stages take 1,747 ps from ``i_dq_count`` to their decision registers (their layout, which assumes the counts 300 ps after the edge). With setup and the 50 ps uncertainty the path between the two layouts is about 130 ps longer than the period, before the wire between the parts. The queues used their loose output budget for small buffers, so a tighter ``o_count`` budget for the queues would win back part of it, and this has not been tried.
@@ -774,6 +789,9 @@ Equivalence
    * - ``bfec_ldpc_cnu`` (``48fc047``)
      - equivalent
      - 6 s
+   * - ``bfec_ldpc_layer`` (``48fc047``)
+     - equivalent
+     - 48 s
 
 The handoff was checked by ``make eq-bfec_handoff`` after its layout, and ``bfec_regs``, ``bfec_rx_out`` and the sub-modules by ``make pnr-<unit>`` and ``make pnr-<module>``. The other rows describe ``cf9b300`` or earlier. To show that the check can fail, one ``AND2`` in a copy of the routed ``bfec_regs`` netlist was turned into an ``OR2``, and the check reported the copy not equivalent (exit 1).
 
