@@ -147,8 +147,8 @@ module bfec_sc_win_commit
         for (int i = 0; i < SC_T; i++) begin
           p1_row_part_r[SC_T*(LCODES*l+m)+i] <= f.pos[i][POS_SIDE_BIT];
           for (int b = 0; b < NBANKS; b++) begin
-            p1_x_bank_r[SC_T*(LCODES*l+m)+i][b] <= f.cand && 2'(i) < f.count
-                && f.pos[i][BSEL_W-1:0] == BSEL_W'(b);
+            p1_x_bank_r[SC_T*(LCODES*l+m)+i][b] <= x_nxt[SC_T*(LCODES*l+m)+i].valid
+                && x_nxt[SC_T*(LCODES*l+m)+i].code[BSEL_W-1:0] == BSEL_W'(b);
           end
         end
       end
@@ -503,8 +503,15 @@ module bfec_sc_win_commit
     end
   end
 
+  // The decision in the cycle after a reset has every valid and candidate bit clear, so its
+  // events are zero. The event registers are held at zero for that cycle as well, because in a
+  // four-state run of the netlist the unknown stage registers without reset still reach them.
+  logic after_rst_r;
+
+  always_ff @(posedge i_clk) after_rst_r <= !i_rst_n;
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || after_rst_r) begin
       o_ev_flips <= '0;
       o_ev_veto <= '0;
       o_ev_stale <= '0;
