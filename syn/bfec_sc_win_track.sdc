@@ -22,5 +22,8 @@ set_input_delay -max 730 -clock core_clk [get_ports {i_mark*}]
 # 300 ps of the edge.
 set_input_delay -max 1300 -clock core_clk [get_ports {i_queued*}]
 
-# The inputs reach the stale bits only through the decodes of the issue, mark and query, so
-# they keep the unit minimum delay.
+# HOLD AT THE INPUTS
+# Every input is launched by a register on the window's clock tree. With the unit minimum delay
+# hold repair buffered the stale bits' inputs by up to 340 ps, which cost the queued flags their
+# setup. The minimum delay is this part's earliest insertion (116 ps at BC) less 20 ps for skew.
+set_input_delay -min 95 -clock core_clk [all_inputs -no_clocks]
