@@ -690,6 +690,21 @@ Sub-modules are laid out by ``make pnr-<module>`` with the same config and const
      - 23 min 17 s with equivalence
      - 4.8
      - 6
+   * - ``bfec_sc_win_track``
+     - full, ``syn/bfec_sc_win_track.sdc`` of ``346debc``
+     - ``48fc047``
+     - 188.8 x 188.8
+     - 355,344
+     - 173,633
+     - 0
+     - 0
+     - -9.0
+     - 140.6
+     - 376.1
+     - 58.5
+     - 18 min 22 s, stopped at the slack check
+     - 2.7
+     - 6
    * - ``bfec_ldpc_cnu``
      - one check-node unit
      - ``da9d0d1``
@@ -764,6 +779,10 @@ The delta queues read ``syn/bfec_sc_win_dq.sdc``. The queries come from the sche
 The commit stages read ``syn/bfec_sc_win_commit.sdc``. Its stale-bit inputs used to have 300 ps, which no tracker can meet, because the query path starts at the commit stages' own query registers and passes the tracker's select of one bit in 2,048. They now arrive at 1,733 ps and go through one OR into the stale registers. That capture is the worst setup path at WC, with 94.8 ps to spare. The inputs keep the drain's minimum delay of 120 ps, below the 144 ps that the part's earliest insertion (164 ps at BC) would allow. Hold repair inserted 8,496 buffers at the clock tree stage and 3,928 after global routing, and the worst hold paths left are register to register between stages (``p2_value_r`` to ``u_value_r``, 11.8 ps at BC). At 4.8 GB this layout used more than the 4 GB that the small lane allows for.
 
 The check-node unit gave the same figures on the RTL of ``48fc047`` as on that of ``da9d0d1``, and its netlist has the same 4,522 cells and 652 flops, so the odd tree node changed no gate count. The layer stage now registers its messages inside the stage. Its netlist has 75,154 cells and 11,456 flops against 73,655 and 10,944 at ``da9d0d1``, and its setup slack at WC grew from 126.5 to 428.6 ps, with the worst path from ``i_post`` into a check-node register.
+
+The tracker reads ``syn/bfec_sc_win_track.sdc``. Its query path is one register-to-register path of the commit stages that passes the tracker's select of one bit in 2,048, so both ends of its budget come from the commit stages' layout, timed in their clock. The queries leave at 1,056 ps at WC and the stale bits must be in by 1,828 ps, which leaves the tracker 772 ps (input delay 1,060 ps, output delay 210 ps). The queued flags come from the delta queues' compare, which their layout delivers 940 ps after queries that the scheduler's layout delivers within 300 ps, so they arrive at 1,300 ps. The marks arrive at 730 ps, the commit stages' figure for their mark register. The first attempt kept the unit minimum delay of 20 ps and missed setup at WC by 9.0 ps on one endpoint, from ``i_queued[2]`` into ``bit_r[1876]``. Of that path's 940 ps, about 340 ps were hold buffers, two behind the input and eight in front of the register, which hold repair had inserted for the short paths from the other inputs into the same stale bits. The part's clock reaches those registers 116 ps after the ideal edge at BC and 195 ps at WC, while the unit minimum delay assumes an ideal launching clock. The select itself met with the commit stages' budget. The second attempt gives every input a minimum delay of 95 ps, the part's earliest insertion less 20 ps.
+
+``make pnr-<module>`` does not run the reset check. The reset benches for the parts, which are not yet in this tree, were run on these routed netlists in place (``make gls-reset-routed-<module>``), with 33 checks for a window part and 16 for the check-node unit, whose outputs have no reset and are checked once the first word has passed. The scheduler, delta queues and check-node unit passed. The commit stages failed one check of 33, with ``o_ev_refused[0]`` unknown in the first cycle after a one-cycle reset, as on their synthesized netlist. That layout describes ``48fc047``, and the RTL has since held the event registers at zero in the cycle after a reset (``4beddbc``).
 
 Units not laid out whole
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1007,7 +1026,7 @@ Not run
 
 - A second layout of ``bfec_framer``, and the equivalence and reset checks of its routed netlist, which ``make pnr-bfec_framer`` runs only after the slack check passes.
 - Layout of ``bfec_ldpc_dec`` and ``bfec_sc_window`` whole, and of ``bfec_ldpc_codeword``, the syndrome store, the block memory and the window parts named under Units not laid out whole.
-- The reset check on the routed netlists of the sub-modules, which ``make pnr-<module>`` does not run.
+- The reset check on the routed layer stage and tracker, and on any routed sub-module by ``make pnr-<module>``, which runs it for units only.
 - ``bfec_tx`` again on the current design. Its layout describes ``cf9b300`` or earlier.
 - Layouts at ``325ef47``. The routed ``bfec_regs`` and ``bfec_handoff`` describe ``202d781``, and their RTL has changed since for the boundary registers.
 - Equivalence of any netlist of ``make synth`` before layout. The full design is not checked for equivalence as a whole.
