@@ -10,6 +10,11 @@ $(foreach part,$(WINDOW_PARTS),$(eval module_filelists_$(part) := rtl/common.f r
 $(foreach part,$(WINDOW_PARTS),$(eval module_layout_$(part) := \
   PLACE_PINS_ARGS='-min_distance 1 -min_distance_in_tracks'))
 
+# The records part has 35,473 pins, and a core at 45% utilization has a perimeter of 814 um,
+# 16,828 positions at every track. Pin placement asks for 1,703 um, and a core at 9% gives 1,800.
+module_layout_bfec_sc_win_rec := PLACE_PINS_ARGS='-min_distance 1 -min_distance_in_tracks' \
+  CORE_UTILIZATION=9
+
 # UNIT LAYOUT SETTINGS
 # The handoff has 24,404 pins, and a core at 45% utilization has 14,052 positions at every
 # second track. Its pins take every track on a core at 35%, which gives 31,000 or so.
