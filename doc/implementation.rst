@@ -661,8 +661,8 @@ Sub-modules are laid out by ``make pnr-<module>`` with the same config and const
      - 0.43
      - 6
    * - ``bfec_sc_win_dq``
-     - full, ``syn/bfec_sc_win_dq.sdc``
-     - ``48fc047``
+     - full, ``syn/bfec_sc_win_dq.sdc`` with a minimum input delay of 120 ps
+     - ``edc7dec``
      - 180.4 x 180.4
      - 287,531
      - 176,157
@@ -677,7 +677,7 @@ Sub-modules are laid out by ``make pnr-<module>`` with the same config and const
      - 6
    * - ``bfec_sc_win_commit``
      - full, ``syn/bfec_sc_win_commit.sdc``
-     - ``48fc047``
+     - ``edc7dec``
      - 276.7 x 276.7
      - 695,147
      - 330,309
@@ -691,8 +691,8 @@ Sub-modules are laid out by ``make pnr-<module>`` with the same config and const
      - 4.8
      - 6
    * - ``bfec_sc_win_track``
-     - full, ``syn/bfec_sc_win_track.sdc`` of ``346debc``
-     - ``48fc047``
+     - full, ``syn/bfec_sc_win_track.sdc`` with the unit minimum delay
+     - ``346debc``
      - 188.8 x 188.8
      - 355,344
      - 173,633
@@ -703,6 +703,21 @@ Sub-modules are laid out by ``make pnr-<module>`` with the same config and const
      - 376.1
      - 58.5
      - 18 min 22 s, stopped at the slack check
+     - 2.7
+     - 6
+   * - ``bfec_sc_win_track``, second attempt
+     - full, ``syn/bfec_sc_win_track.sdc``
+     - ``35c3c4e``
+     - 188.8 x 188.8
+     - 352,350
+     - 171,789
+     - 0
+     - 0
+     - 33.3
+     - 121.7
+     - 391.4
+     - 87.1
+     - 15 min 19 s with synthesis and equivalence
      - 2.7
      - 6
    * - ``bfec_ldpc_cnu``
@@ -737,7 +752,7 @@ Sub-modules are laid out by ``make pnr-<module>`` with the same config and const
      - not recorded
    * - ``bfec_ldpc_cnu``
      - one check-node unit
-     - ``48fc047``
+     - ``da91404``
      - 39.7 x 39.7
      - 10,842
      - 5,711
@@ -752,7 +767,7 @@ Sub-modules are laid out by ``make pnr-<module>`` with the same config and const
      - 6
    * - ``bfec_ldpc_layer``
      - one layer stage of one codeword (``LAYER=0``)
-     - ``48fc047``
+     - ``346debc``
      - 151.0 x 151.0
      - 191,393
      - 114,856
@@ -770,7 +785,7 @@ Sub-modules are laid out by ``make pnr-<module>`` with the same config and const
 
 Inside the window every drain input is launched by a block memory macro or a register on the same clock tree as the drain's rows. For the second attempt ``syn/bfec_sc_win_drain.sdc`` is therefore read after ``syn/bfec.sdc`` for the drain alone, by synthesis and layout. It gives every input a minimum delay of 120 ps, the smaller insertion delay of the first attempt less 20 ps for skew between branches. The units keep their constraints and port budgets. Synthesis does not time hold, so the drain netlist was kept and not synthesized again for this file. The second attempt was laid out from commit ``a83832a`` (the drain's RTL is that of ``325ef47``) by ``make pnr-bfec_sc_win_drain PNR_CORES=8`` with the machine to itself. It met setup and hold at both corners with no unrouted net and no router DRC violation, and its routed netlist was proved equal to its RTL. It took 3 min 51 s from synthesis to the equivalence verdict and peaked at 2.0 GB, against 36 min 42 s for the first attempt, whose hold repair had inserted 16,684 buffers. The reset check is run by ``make pnr-<unit>`` for units only, so it was not run on the drain.
 
-The other rows were laid out from the RTL of ``48fc047``, which holds the two decoder changes after ``da9d0d1`` (the odd tree node and the last message-delay stage). Each ran as ``make pnr-<module> PNR_CORES=6`` while a unit layout held the large lane, on a machine shared by the whole team at a load of 40 or more. The time runs from the start of the target to the equivalence verdict, with synthesis where the netlist was out of date, and the peak is the resident memory of the largest process. Every one of these routed netlists was proved equal to its RTL by the last step of the target.
+The other rows name the commit they were laid out from. Up to the tracker's first attempt the RTL is that of ``48fc047``, which holds the two decoder changes after ``da9d0d1`` (the odd tree node and the last message-delay stage), and later rows take the RTL of ``d2e80f0``, where the tracker is unchanged. Each ran as ``make pnr-<module> PNR_CORES=6`` while a unit layout held the large lane, on a machine shared by the whole team at a load of 40 or more. The time runs from the start of the target to the equivalence verdict, with synthesis where the netlist was out of date, and the peak is the resident memory of the largest process. Every one of these routed netlists was proved equal to its RTL by the last step of the target.
 
 The scheduler keeps the unit budget on every port. Its outputs leave registers, and its worst path at WC runs from the window's launch strobe ``i_start``, with 833 ps of input budget, into the issue register.
 
@@ -780,9 +795,11 @@ The commit stages read ``syn/bfec_sc_win_commit.sdc``. Its stale-bit inputs used
 
 The check-node unit gave the same figures on the RTL of ``48fc047`` as on that of ``da9d0d1``, and its netlist has the same 4,522 cells and 652 flops, so the odd tree node changed no gate count. The layer stage now registers its messages inside the stage. Its netlist has 75,154 cells and 11,456 flops against 73,655 and 10,944 at ``da9d0d1``, and its setup slack at WC grew from 126.5 to 428.6 ps, with the worst path from ``i_post`` into a check-node register.
 
-The tracker reads ``syn/bfec_sc_win_track.sdc``. Its query path is one register-to-register path of the commit stages that passes the tracker's select of one bit in 2,048, so both ends of its budget come from the commit stages' layout, timed in their clock. The queries leave at 1,056 ps at WC and the stale bits must be in by 1,828 ps, which leaves the tracker 772 ps (input delay 1,060 ps, output delay 210 ps). The queued flags come from the delta queues' compare, which their layout delivers 940 ps after queries that the scheduler's layout delivers within 300 ps, so they arrive at 1,300 ps. The marks arrive at 730 ps, the commit stages' figure for their mark register. The first attempt kept the unit minimum delay of 20 ps and missed setup at WC by 9.0 ps on one endpoint, from ``i_queued[2]`` into ``bit_r[1876]``. Of that path's 940 ps, about 340 ps were hold buffers, two behind the input and eight in front of the register, which hold repair had inserted for the short paths from the other inputs into the same stale bits. The part's clock reaches those registers 116 ps after the ideal edge at BC and 195 ps at WC, while the unit minimum delay assumes an ideal launching clock. The select itself met with the commit stages' budget. The second attempt gives every input a minimum delay of 95 ps, the part's earliest insertion less 20 ps.
+The tracker reads ``syn/bfec_sc_win_track.sdc``. Its query path is one register-to-register path of the commit stages that passes the tracker's select of one bit in 2,048, so both ends of its budget come from the commit stages' layout, timed in their clock. The queries leave at 1,056 ps at WC and the stale bits must be in by 1,828 ps, which leaves the tracker 772 ps (input delay 1,060 ps, output delay 210 ps). The queued flags come from the delta queues' compare, which their layout delivers 940 ps after queries that the scheduler's layout delivers within 300 ps, so they arrive at 1,300 ps. The marks arrive at 730 ps, the commit stages' figure for their mark register. The first attempt kept the unit minimum delay of 20 ps and missed setup at WC by 9.0 ps on one endpoint, from ``i_queued[2]`` into ``bit_r[1876]``. Of that path's 940 ps, about 340 ps were hold buffers, two behind the input and eight in front of the register, which hold repair had inserted for the short paths from the other inputs into the same stale bits. The part's clock reaches those registers 116 ps after the ideal edge at BC and 195 ps at WC, while the unit minimum delay assumes an ideal launching clock. The select itself met with the commit stages' budget. The second attempt gives every input a minimum delay of 95 ps, the part's earliest insertion less 20 ps. Hold repair then inserted 10 buffers at the clock tree stage and 671 after global routing, against 842 and 1,053 in the first attempt, and the tracker met both corners. Its worst path at WC is the select itself (``i_query_ofs[9]`` to ``o_query_bit[4]``), with 33.3 ps of the 772 ps to spare.
 
 ``make pnr-<module>`` does not run the reset check. The reset benches for the parts, which are not yet in this tree, were run on these routed netlists in place (``make gls-reset-routed-<module>``), with 33 checks for a window part and 16 for the check-node unit, whose outputs have no reset and are checked once the first word has passed. The scheduler, delta queues and check-node unit passed. The commit stages failed one check of 33, with ``o_ev_refused[0]`` unknown in the first cycle after a one-cycle reset, as on their synthesized netlist. That layout describes ``48fc047``, and the RTL has since held the event registers at zero in the cycle after a reset (``4beddbc``).
+
+The records part is laid out from the RTL of ``d2e80f0``, whose access record registers the crossing to the block memory. It reads ``syn/bfec_sc_win_rec.sdc``, which gives the pass state and slot table 100 ps and the commit bits 1,783 ps, and to which we added a minimum input delay of 100 ps, the delta queues' figure, since every input comes from a register or a macro on the window's clock tree. The first attempt stopped at pin placement, because 35,473 pins do not fit the 16,828 positions at every track around a core at 45% utilization. The second attempt takes a core at 9% (``syn/modules.mk``).
 
 Units not laid out whole
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -790,7 +807,7 @@ Units not laid out whole
 We do not lay out ``bfec_ldpc_dec`` (1,775,709 cells) or ``bfec_sc_window`` (2,190,336 cells and 224 macros) whole. ``bfec_handoff``, with 376,436 cells, took 29 minutes and 6.2 GB on 8 cores. At the same memory for each cell the inner decoder would need about 29 GB and the window more, against 24 GB on a shared machine, and at the same time for each cell the inner decoder alone would take over two hours. Their parts are laid out alone instead (see the table above):
 
 - Inner decoder: one check-node unit (``bfec_ldpc_cnu``, 4,522 cells) and one layer stage of one codeword (``bfec_ldpc_layer`` with ``LAYER=0``, 75,154 cells), each at ``48fc047`` and before at ``da9d0d1``. Not laid out this round: ``bfec_ldpc_codeword``, a large-lane job.
-- Window: the scheduler (6,197 cells), delta queues (100,866) and commit stages (264,519) at ``48fc047``, and the drain (65,533) at ``325ef47``. Not laid out this round: the syndrome store (694,140 cells) and the block memory (451,365 cells, 224 macros), which belong to the large lane, and the window top with its flip logic.
+- Window: the scheduler (6,197 cells), delta queues (100,866) and commit stages (264,519) with the RTL of ``48fc047``, the tracker (144,769) with the RTL of ``d2e80f0``, which is that of ``48fc047`` for the tracker, and the drain (65,533) at ``325ef47``. Not laid out this round: the records part (129,015 cells at ``d2e80f0``), whose first layout stopped at pin placement (above), the syndrome store (694,140 cells) and the block memory (453,808 cells at ``64006b1``, 224 macros), which belong to the large lane, and the window top. The commit stages' layout predates the event-register change of ``4beddbc``.
 
 Every part listed met setup and hold at both corners, with no unrouted net and no router DRC violation, and was proved equal to its RTL. A part alone is timed against its own clock tree and its neighbours' budgets, so the window's paths between parts are closed only as far as those budgets hold. One does not. The delta queue counts leave the queues' valid registers 405 ps after their clock at WC (the queues' layout, with the unit budget on ``o_count``), and the commit stages take 1,747 ps from ``i_dq_count`` to their decision registers (their layout, which assumes the counts 300 ps after the edge). With setup and the 50 ps uncertainty the path between the two layouts is about 130 ps longer than the period, before the wire between the parts. The queues used their loose output budget for small buffers, so a tighter ``o_count`` budget for the queues would win back part of it, and this has not been tried.
 
@@ -823,7 +840,7 @@ Equivalence
    * - ``bfec_handoff`` (``202d781``)
      - equivalent
      - 4 min 52 s, 5.4 GB
-   * - ``bfec_sc_win_drain`` (``325ef47``, second attempt)
+   * - ``bfec_sc_win_drain`` (``a83832a``, second attempt)
      - equivalent
      - not recorded
    * - ``bfec_ldpc_cnu`` (``da9d0d1``)
@@ -835,18 +852,21 @@ Equivalence
    * - ``bfec_sc_win_sched`` (``48fc047``)
      - equivalent
      - 10 s
-   * - ``bfec_sc_win_dq`` (``48fc047``)
+   * - ``bfec_sc_win_dq`` (``edc7dec``)
      - equivalent
      - 1 min 5 s
-   * - ``bfec_sc_win_commit`` (``48fc047``)
+   * - ``bfec_sc_win_commit`` (``edc7dec``)
      - equivalent
      - 4 min 14 s
-   * - ``bfec_ldpc_cnu`` (``48fc047``)
+   * - ``bfec_ldpc_cnu`` (``da91404``)
      - equivalent
      - 6 s
-   * - ``bfec_ldpc_layer`` (``48fc047``)
+   * - ``bfec_ldpc_layer`` (``346debc``)
      - equivalent
      - 48 s
+   * - ``bfec_sc_win_track`` (``35c3c4e``, second attempt)
+     - equivalent
+     - 1 min 25 s
 
 The handoff was checked by ``make eq-bfec_handoff`` after its layout, and ``bfec_regs``, ``bfec_rx_out`` and the sub-modules by ``make pnr-<unit>`` and ``make pnr-<module>``. The other rows describe ``cf9b300`` or earlier. To show that the check can fail, one ``AND2`` in a copy of the routed ``bfec_regs`` netlist was turned into an ``OR2``, and the check reported the copy not equivalent (exit 1).
 
