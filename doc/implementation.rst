@@ -720,6 +720,21 @@ Sub-modules are laid out by ``make pnr-<module>`` with the same config and const
      - 15 min 19 s with synthesis and equivalence
      - 2.7
      - 6
+   * - ``bfec_sc_win_rec``, second attempt
+     - full, ``syn/bfec_sc_win_rec.sdc``, core at 9%
+     - ``79ac866``
+     - 449.8 x 449.8
+     - 926,673
+     - 232,458
+     - 0
+     - 0
+     - -155.4
+     - 30.6
+     - 77.1
+     - 11.6
+     - 11 min 46 s, stopped at the slack check
+     - 4.1
+     - 6
    * - ``bfec_ldpc_cnu``
      - one check-node unit
      - ``da9d0d1``
@@ -799,7 +814,7 @@ The tracker reads ``syn/bfec_sc_win_track.sdc``. Its query path is one register-
 
 ``make pnr-<module>`` does not run the reset check. The reset benches for the parts, which are not yet in this tree, were run on these routed netlists in place (``make gls-reset-routed-<module>``), with 33 checks for a window part and 16 for the check-node unit, whose outputs have no reset and are checked once the first word has passed. The scheduler, delta queues and check-node unit passed. The commit stages failed one check of 33, with ``o_ev_refused[0]`` unknown in the first cycle after a one-cycle reset, as on their synthesized netlist. That layout describes ``48fc047``, and the RTL has since held the event registers at zero in the cycle after a reset (``4beddbc``).
 
-The records part is laid out from the RTL of ``d2e80f0``, whose access record registers the crossing to the block memory. It reads ``syn/bfec_sc_win_rec.sdc``, which gives the pass state and slot table 100 ps and the commit bits 1,783 ps, and to which we added a minimum input delay of 100 ps, the delta queues' figure, since every input comes from a register or a macro on the window's clock tree. The first attempt stopped at pin placement, because 35,473 pins do not fit the 16,828 positions at every track around a core at 45% utilization. The second attempt takes a core at 9% (``syn/modules.mk``).
+The records part is laid out from the RTL of ``d2e80f0``, whose access record registers the crossing to the block memory. It reads ``syn/bfec_sc_win_rec.sdc``, which gives the pass state and slot table 100 ps and the commit bits 1,783 ps, and to which we added a minimum input delay of 100 ps, the delta queues' figure, since every input comes from a register or a macro on the window's clock tree. The first attempt stopped at pin placement, because 35,473 pins do not fit the 16,828 positions at every track around a core at 45% utilization. The second attempt takes a core at 9% (``syn/modules.mk``). It routed with no unrouted net and no DRC violation and met hold at both corners and setup at BC, but missed setup at WC by 155.4 ps (total -52,300.6 ps), so the target stopped before the equivalence check. The worst path runs from ``i_q_last[5]`` to ``o_feed[615]``. Both ends keep the unit budget, which leaves the path 367 ps, and it takes 522 ps: the compare with the last stripe number gates every bit of the feed, and on a core spread to 450 um for the pins its net is driven through a chain of seven inverters. Inside the window ``i_q_last`` comes from the scheduler's register, which its layout delivers 371 ps after the edge with 90 ps of its own clock insertion, and the commit stages' layout needs the feed by 966 ps with 290 ps of insertion. Taken relative to each part's clock, that leaves the path about 395 ps, so it would miss by about 130 ps with the neighbours' own figures too. We made no third attempt, and the records part is recorded at this figure. A register between the compare and the feed, or a feed built from a stripe number registered one cycle early, would take the compare off this path.
 
 Units not laid out whole
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -807,9 +822,9 @@ Units not laid out whole
 We do not lay out ``bfec_ldpc_dec`` (1,775,709 cells) or ``bfec_sc_window`` (2,190,336 cells and 224 macros) whole. ``bfec_handoff``, with 376,436 cells, took 29 minutes and 6.2 GB on 8 cores. At the same memory for each cell the inner decoder would need about 29 GB and the window more, against 24 GB on a shared machine, and at the same time for each cell the inner decoder alone would take over two hours. Their parts are laid out alone instead (see the table above):
 
 - Inner decoder: one check-node unit (``bfec_ldpc_cnu``, 4,522 cells) and one layer stage of one codeword (``bfec_ldpc_layer`` with ``LAYER=0``, 75,154 cells), each at ``48fc047`` and before at ``da9d0d1``. Not laid out this round: ``bfec_ldpc_codeword``, a large-lane job.
-- Window: the scheduler (6,197 cells), delta queues (100,866) and commit stages (264,519) with the RTL of ``48fc047``, the tracker (144,769) with the RTL of ``d2e80f0``, which is that of ``48fc047`` for the tracker, and the drain (65,533) at ``325ef47``. Not laid out this round: the records part (129,015 cells at ``d2e80f0``), whose first layout stopped at pin placement (above), the syndrome store (694,140 cells) and the block memory (453,808 cells at ``64006b1``, 224 macros), which belong to the large lane, and the window top. The commit stages' layout predates the event-register change of ``4beddbc``.
+- Window: the scheduler (6,197 cells), delta queues (100,866) and commit stages (264,519) with the RTL of ``48fc047``, the tracker (144,769) with the RTL of ``d2e80f0``, which is that of ``48fc047`` for the tracker, and the drain (65,533) at ``325ef47``. Laid out but not closed: the records part (129,015 cells at ``d2e80f0``), whose second layout misses setup at WC by 155.4 ps (above). Not laid out this round: the syndrome store (694,140 cells) and the block memory (453,808 cells at ``64006b1``, 224 macros), which belong to the large lane, and the window top. The commit stages' layout predates the event-register change of ``4beddbc``.
 
-Every part listed met setup and hold at both corners, with no unrouted net and no router DRC violation, and was proved equal to its RTL. A part alone is timed against its own clock tree and its neighbours' budgets, so the window's paths between parts are closed only as far as those budgets hold. One does not. The delta queue counts leave the queues' valid registers 405 ps after their clock at WC (the queues' layout, with the unit budget on ``o_count``), and the commit stages take 1,747 ps from ``i_dq_count`` to their decision registers (their layout, which assumes the counts 300 ps after the edge). With setup and the 50 ps uncertainty the path between the two layouts is about 130 ps longer than the period, before the wire between the parts. The queues used their loose output budget for small buffers, so a tighter ``o_count`` budget for the queues would win back part of it, and this has not been tried.
+Every part listed but the records part met setup and hold at both corners, with no unrouted net and no router DRC violation, and was proved equal to its RTL. A part alone is timed against its own clock tree and its neighbours' budgets, so the window's paths between parts are closed only as far as those budgets hold. One does not. The delta queue counts leave the queues' valid registers 405 ps after their clock at WC (the queues' layout, with the unit budget on ``o_count``), and the commit stages take 1,747 ps from ``i_dq_count`` to their decision registers (their layout, which assumes the counts 300 ps after the edge). With setup and the 50 ps uncertainty the path between the two layouts is about 130 ps longer than the period, before the wire between the parts. The queues used their loose output budget for small buffers, so a tighter ``o_count`` budget for the queues would win back part of it, and this has not been tried.
 
 Equivalence
 -----------

@@ -74,7 +74,7 @@ Synthesis, layout and equivalence results are in `doc/implementation.rst`, each 
 - A decode of the oldest set that the window refuses for lack of queue room is never decoded again, because that pass is the last one that holds the set. Refusals are counted (`CNT_REFUSED`). A refusal comes either from inputs already queued or in flight that leave a bank too little room, or from one decision that brings a bank more inputs than that room, even with every queue empty (`make test-window-refuse-empty`, `make test-window-refuse-five`). In the reference model at pre-FEC BER 1e-2 under AWGN (7,000 frames, seed 1, `make perf-refusals MODEL_JOBS=2`), 7 decodes were refused, about one in 1,000 frames, each from one decision alone with nothing queued in the banks it touched, and none of the oldest set, and the output was the same bit for bit with the rule turned off. At 5e-3 there was no refusal, and at 1.4e-2 there were 0.15 a frame, still none of the oldest set and with the same output (`doc/arch/window.rst`).
 - The commit-stage proof is bounded at 8 cycles (`make formal-window`). A code read while its delta waits in the queue's input stage needs 10 cycles, so that case rests on `test-window-staged`, `test-window-stale-edges` and the bound assertions that every window case runs. A run of the same proof to 11 cycles, which reaches a code issued again two cycles after its decision, passed outside CI. The queue input stage was reviewed only after its RTL had been written (`doc/design_review.rst`). That no queue ever needs more than its four entries is checked by a bench assertion in every window case, not proved.
 - The full run of `make synth` describes commit `325ef47`: 5.40 million cells, 740,481 flops, and a link that peaks at 6.3 GiB. With an ideal clock, unbuffered nets and wires estimated from the area of the whole design, its worst paths lie inside the window, from the records part to the block memory (-1,315 ps), and two top-port paths miss, `i_rx_tready` into the output stage by 83 ps and `i_rst_n` into the register file by 16 ps. Every path between two units keeps positive slack since the receive reset and the handoff's block strobes got one register copy for each load group. No layout of the top or of the window has been run to show that the remaining paths close. The RTL has registered the crossing from the records part to the block memory since (`64006b1`), and `make synth` has not been run again.
-- `bfec_ldpc_dec` (1.8 million cells) and `bfec_sc_window` (2.1 million) have not been laid out whole: scaled from the handoff, the inner decoder alone would need about 29 GB and over two hours, on a machine of 24 GB. `bfec_framer` was routed once at `325ef47` with no DRC violation and hold met at both corners, but misses setup at the slow corner by 77.3 ps on the paths from `i_valid` to its input word register, which hold repair lengthened by about 450 ps of buffers: the inputs' 20 ps minimum delay is taken from an ideal launching clock while the clock reaches these registers 443 ps late. Its routed netlist was not checked for equivalence. The layouts of `bfec_outer_dec` and `bfec_tx` describe `cf9b300` or earlier. `bfec_handoff`, `bfec_regs` and `bfec_rx_out` were routed at `202d781` with no negative slack and proved equal to their RTL, and the RTL of the register file and the handoff has changed since for the boundary registers. Of the window parts the scheduler, delta queues, commit stages and tracker (with the RTL of `48fc047`) and the drain (at `325ef47`) are laid out alone and meet both corners, the tracker in its second attempt. All but the scheduler read constraints for the part alone (`syn/bfec_sc_win_*.sdc`), which give each port shared inside the window the time its neighbour leaves it, and the inputs a minimum delay behind the window's clock tree. Put together, the layouts of the delta queues and the commit stages leave the queue-count path between them about 130 ps longer than the period at the slow corner. The records part, the syndrome store and the block memory are not laid out, and the commit-stage layout predates the event-register change of `4beddbc`. The framer's inputs would need the same treatment, but the units keep their constraints.
+- `bfec_ldpc_dec` (1.8 million cells) and `bfec_sc_window` (2.1 million) have not been laid out whole: scaled from the handoff, the inner decoder alone would need about 29 GB and over two hours, on a machine of 24 GB. `bfec_framer` was routed once at `325ef47` with no DRC violation and hold met at both corners, but misses setup at the slow corner by 77.3 ps on the paths from `i_valid` to its input word register, which hold repair lengthened by about 450 ps of buffers: the inputs' 20 ps minimum delay is taken from an ideal launching clock while the clock reaches these registers 443 ps late. Its routed netlist was not checked for equivalence. The layouts of `bfec_outer_dec` and `bfec_tx` describe `cf9b300` or earlier. `bfec_handoff`, `bfec_regs` and `bfec_rx_out` were routed at `202d781` with no negative slack and proved equal to their RTL, and the RTL of the register file and the handoff has changed since for the boundary registers. Of the window parts the scheduler, delta queues, commit stages and tracker (with the RTL of `48fc047`) and the drain (at `325ef47`) are laid out alone and meet both corners, the tracker in its second attempt. All but the scheduler read constraints for the part alone (`syn/bfec_sc_win_*.sdc`), which give each port shared inside the window the time its neighbour leaves it, and the inputs a minimum delay behind the window's clock tree. The records part of `d2e80f0` misses setup at the slow corner by 155.4 ps in its second layout, from `i_q_last` to `o_feed`, a path through the part that the neighbours' layouts would leave about 395 ps against the 522 ps it takes. Put together, the layouts of the delta queues and the commit stages leave the queue-count path between them about 130 ps longer than the period at the slow corner. The syndrome store and the block memory are not laid out, and the commit-stage layout predates the event-register change of `4beddbc`. The framer's inputs would need the same treatment, but the units keep their constraints.
 - Timed as parts alone by the synthesis estimate, the framer's two aligner selects keep 41 and 46 ps, and the window's commit decision, grouping stage and queue merge 43, 44 and 71 ps after their second restructure (`make synth-bfec_sc_win_commit`, `make synth-bfec_sc_win_dq`, with the part port budgets of `syn/bfec_sc_win_commit.sdc` and `syn/bfec_sc_win_dq.sdc`), and the decision path 15 ps when the commit stages were synthesized again at `4beddbc`, all below the 100 ps that a unit should keep. Synthesis spends spare time on area, and with 100 ps more setup uncertainty both window parts still meet the clock, so these figures do not show logic that is too deep. The records part, with its own port budgets (`syn/bfec_sc_win_rec.sdc`), keeps 51 ps on the commit bits into its ring and misses by 16 ps on the path from the schedule's last stripe number to the feed of the commit stages (`make synth-bfec_sc_win_rec`), and the block memory keeps 30 ps under the unit budget (`make synth-bfec_sc_win_mem`). The window top, built with its parts as black boxes, missed by 188 ps between the records part and the block memory at `325ef47` and meets the clock with 144 ps at `7d6b20d` (`make synth-bfec_sc_window`). No margin for synthesis has been added to the common constraints.
 - The gate-level cases describe the netlists of `325ef47`. `make gls-top-noise-free` passes on the whole linked netlist from unknown state, and `make gls-unit-noise-free-<unit>` on every unit and every window part except the commit stage and the delta queues, whose registers the window's assertions read by name, so those two parts have no netlist case of their own. Two earlier attempts on `cf9b300` failed, the first for memory and the second on unknown output data, traced to the block memory's lane fields and fixed in the RTL.
 - CI takes longer than the half hour we aim at. The whole `.ci/run` took 2,317 s (about 39 minutes) on 8 cores of a machine of its own at commit `4fe09ee`: lint 127 s, elab 9 s, formal 244 s and mutants 76 s beside coverage (1,723 s), then the test suite 594 s. It was not measured on two cores, where the CPU time of the coverage step alone gives about 76 minutes. Coverage met 90% in every unit, in `bfec_top` and in the whole RTL (2,917 of 2,917 lines and 1,048 of 1,049 branches after the exclusions of `dv/coverage/exclusions.txt`), and 78 of 105 cover bins were hit. The missed bins are crosses of APB access and error, crosses of impairment kind and placement, and the kind used only by `circulant-burst`. `x-start` runs only in the simulator, because it needs a four-state start. Details in `doc/coverage.rst`.
