@@ -800,11 +800,11 @@ Sub-modules are laid out by ``make pnr-<module>`` with the same config and const
 
 Inside the window every drain input is launched by a block memory macro or a register on the same clock tree as the drain's rows. For the second attempt ``syn/bfec_sc_win_drain.sdc`` is therefore read after ``syn/bfec.sdc`` for the drain alone, by synthesis and layout. It gives every input a minimum delay of 120 ps, the smaller insertion delay of the first attempt less 20 ps for skew between branches. The units keep their constraints and port budgets. Synthesis does not time hold, so the drain netlist was kept and not synthesized again for this file. The second attempt was laid out from commit ``a83832a`` (the drain's RTL is that of ``325ef47``) by ``make pnr-bfec_sc_win_drain PNR_CORES=8`` with the machine to itself. It met setup and hold at both corners with no unrouted net and no router DRC violation, and its routed netlist was proved equal to its RTL. It took 3 min 51 s from synthesis to the equivalence verdict and peaked at 2.0 GB, against 36 min 42 s for the first attempt, whose hold repair had inserted 16,684 buffers. The reset check is run by ``make pnr-<unit>`` for units only, so it was not run on the drain.
 
-The other rows name the commit they were laid out from. Up to the tracker's first attempt the RTL is that of ``48fc047``, which holds the two decoder changes after ``da9d0d1`` (the odd tree node and the last message-delay stage), and later rows take the RTL of ``d2e80f0``, where the tracker is unchanged. Each ran as ``make pnr-<module> PNR_CORES=6`` while a unit layout held the large lane, on a machine shared by the whole team at a load of 40 or more. The time runs from the start of the target to the equivalence verdict, with synthesis where the netlist was out of date, and the peak is the resident memory of the largest process. Every one of these routed netlists was proved equal to its RTL by the last step of the target.
+The other rows name the commit they were laid out from. Up to the tracker's first attempt the RTL is that of ``48fc047``, which holds the two decoder changes after ``da9d0d1`` (the odd tree node and the last message-delay stage), and later rows take the RTL of ``d2e80f0``, where the tracker is unchanged. Each ran as ``make pnr-<module> PNR_CORES=6`` while a unit layout held the large lane, on a machine shared by the whole team at a load of 40 or more. The time runs from the start of the target to the equivalence verdict, with synthesis where the netlist was out of date, and the peak is the resident memory of the largest process. Every one of them that passed the slack check was proved equal to its RTL by the last step of the target.
 
 The scheduler keeps the unit budget on every port. Its outputs leave registers, and its worst path at WC runs from the window's launch strobe ``i_start``, with 833 ps of input budget, into the issue register.
 
-The delta queues read ``syn/bfec_sc_win_dq.sdc``. The queries come from the scheduler's issue register, the slot through the window top's select on the slot table, and the hits go into the tracker's stale bits, so each side keeps 300 ps. Every input is launched by a register on the window's clock tree, and the input stage takes the pushes straight into registers, so the inputs also get a minimum delay. The layout used the drain's 120 ps. Its own clock reaches its registers 126 ps after the ideal edge at BC at the earliest (205 ps at WC), so the drain's rule gives 106 ps, and the file now says 100 ps. The same routed layout timed again with 100 ps keeps 44.4 ps of hold slack at WC and 31.0 ps at BC, on a push into the input stage. One minimum delay cannot follow both corners, so hold repair still buffered the input paths at WC, where the clock arrives about 100 ps later than at BC. It inserted 24,180 buffers at the clock tree stage, where it stopped at its buffer limit, and 27,927 after global routing, and the slack check still passed.
+The delta queues read ``syn/bfec_sc_win_dq.sdc``. The queries come from the scheduler's issue register, the slot through the window top's select on the slot table, and the hits go into the tracker's stale bits, so each side keeps 300 ps. Every input is launched by a register on the window's clock tree, and the input stage takes the pushes straight into registers, so the inputs also get a minimum delay. Their layout used the drain's 120 ps. The part's own clock reaches its registers 126 ps after the ideal edge at BC at the earliest (205 ps at WC), so the drain's rule gives 106 ps, and the file now says 100 ps. The same routed layout timed again with 100 ps keeps 44.4 ps of hold slack at WC and 31.0 ps at BC, on a push into the input stage. One minimum delay cannot follow both corners, so hold repair still buffered the input paths at WC, where the clock arrives about 100 ps later than at BC. It inserted 24,180 buffers at the clock tree stage, where it stopped at its buffer limit, and 27,927 after global routing, and the slack check still passed.
 
 The commit stages read ``syn/bfec_sc_win_commit.sdc``. Its stale-bit inputs used to have 300 ps, which no tracker can meet, because the query path starts at the commit stages' own query registers and passes the tracker's select of one bit in 2,048. They now arrive at 1,733 ps and go through one OR into the stale registers. That capture is the worst setup path at WC, with 94.8 ps to spare. The inputs keep the drain's minimum delay of 120 ps, below the 144 ps that the part's earliest insertion (164 ps at BC) would allow. Hold repair inserted 8,496 buffers at the clock tree stage and 3,928 after global routing, and the worst hold paths left are register to register between stages (``p2_value_r`` to ``u_value_r``, 11.8 ps at BC). At 4.8 GB this layout used more than the 4 GB that the small lane allows for.
 
@@ -814,7 +814,7 @@ The tracker reads ``syn/bfec_sc_win_track.sdc``. Its query path is one register-
 
 ``make pnr-<module>`` does not run the reset check. The reset benches for the parts, which are not yet in this tree, were run on these routed netlists in place (``make gls-reset-routed-<module>``), with 33 checks for a window part and 16 for the check-node unit, whose outputs have no reset and are checked once the first word has passed. The scheduler, delta queues and check-node unit passed. The commit stages failed one check of 33, with ``o_ev_refused[0]`` unknown in the first cycle after a one-cycle reset, as on their synthesized netlist. That layout describes ``48fc047``, and the RTL has since held the event registers at zero in the cycle after a reset (``4beddbc``).
 
-The records part is laid out from the RTL of ``d2e80f0``, whose access record registers the crossing to the block memory. It reads ``syn/bfec_sc_win_rec.sdc``, which gives the pass state and slot table 100 ps and the commit bits 1,783 ps, and to which we added a minimum input delay of 100 ps, the delta queues' figure, since every input comes from a register or a macro on the window's clock tree. The first attempt stopped at pin placement, because 35,473 pins do not fit the 16,828 positions at every track around a core at 45% utilization. The second attempt takes a core at 9% (``syn/modules.mk``). It routed with no unrouted net and no DRC violation and met hold at both corners and setup at BC, but missed setup at WC by 155.4 ps (total -52,300.6 ps), so the target stopped before the equivalence check. The worst path runs from ``i_q_last[5]`` to ``o_feed[615]``. Both ends keep the unit budget, which leaves the path 367 ps, and it takes 522 ps: the compare with the last stripe number gates every bit of the feed, and on a core spread to 450 um for the pins its net is driven through a chain of seven inverters. Inside the window ``i_q_last`` comes from the scheduler's register, which its layout delivers 371 ps after the edge with 90 ps of its own clock insertion, and the commit stages' layout needs the feed by 966 ps with 290 ps of insertion. Taken relative to each part's clock, that leaves the path about 395 ps, so it would miss by about 130 ps with the neighbours' own figures too. We made no third attempt, and the records part is recorded at this figure. A register between the compare and the feed, or a feed built from a stripe number registered one cycle early, would take the compare off this path.
+The records part is laid out from the RTL of ``d2e80f0``, whose access record registers the crossing to the block memory. It reads ``syn/bfec_sc_win_rec.sdc``, which gives the pass state and slot table 100 ps and the commit bits 1,783 ps, and to which we added a minimum input delay of 100 ps, the delta queues' figure, since every input comes from a register or a macro on the window's clock tree. The first attempt stopped at pin placement, because 35,473 pins do not fit the 16,828 positions at every track around a core at 45% utilization. The second attempt takes a core at 9% (``syn/modules.mk``). It routed with no unrouted net and no DRC violation and met hold at both corners and setup at BC, but missed setup at WC by 155.4 ps (total -52,300.6 ps), so the target stopped before the equivalence check. The worst path runs from ``i_q_last[5]`` to ``o_feed[615]``. Both ends keep the unit budget, which leaves the path 367 ps, and it takes 522 ps, because the compare with the last stripe number gates every bit of the feed, and on a core spread to 450 um for the pins its net is driven through a chain of seven inverters. Inside the window ``i_q_last`` comes from the scheduler's register, which its layout delivers 371 ps after the edge with about 90 ps of its own clock insertion, and the commit stages' layout needs the feed by 966 ps with about 290 ps of insertion. Taken relative to each part's clock, that leaves the path about 395 ps, so it would miss by about 130 ps with the neighbours' own figures too. We made no third attempt, and the records part is recorded at this figure. A register between the compare and the feed, or a feed built from a stripe number registered one cycle early, would take the compare off this path.
 
 Units not laid out whole
 ~~~~~~~~~~~~~~~~~~~~~~~~
