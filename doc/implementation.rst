@@ -208,7 +208,7 @@ Full design
 
 ``make synth`` builds the full design bottom-up. Every unit of ``bfec_top`` is synthesized alone, as by ``make synth-<unit>``. ``bfec_top`` is then synthesized with the units as black boxes, which leaves its own logic: the LLR input register, the registered receive resets with their copies for the window, and the port gates of the output stage. The top netlist is linked over the unit netlists as they are, with nothing synthesized again, and timed as a whole at the slow corner with ``syn/bfec.sdc``. Results go to ``build/syn/bfec_top/linked``, and ``build/syn/bfec_top/netlists.f`` lists the netlists that make up the design. A unit netlist is built again only when its sources, the constraints or the synthesis script change.
 
-We do not synthesize ``bfec_sc_window`` whole, because it needed 14.5 GiB alone at ``cf9b300``. Its parts (``syn/modules.mk``) are synthesized alone instead: the scheduler, syndrome store, records, commit stage, tracker, delta queues, block memory, drain and one ``bfec_bch_dec``, which the ten decoder instances share. The window top is synthesized with these as black boxes, and the part netlists are appended to its own. Up to ``325ef47`` the window top also built the flip masks, which the block memory builds since ``64006b1``. A part taken alone gets the unit port budget on every port, unless ``syn/modules.mk`` names its own constraints (the commit stage, the delta queues and, since ``7ae86cc``, the records part).
+We do not synthesize ``bfec_sc_window`` whole, because it needed 14.5 GiB alone at ``cf9b300``. Its parts (``syn/modules.mk``) are synthesized alone instead: the scheduler, syndrome store, records, commit stage, tracker, delta queues, block memory, drain and one ``bfec_bch_dec``, which the ten decoder instances share. The window top is synthesized with these as black boxes, and the part netlists are appended to its own. Up to ``325ef47`` the window top also built the flip masks, which the block memory builds since ``64006b1``. A part taken alone gets the unit port budget on every port, unless ``syn/modules.mk`` names its own constraints (the commit stage, the delta queues, the drain, the tracker and, since ``7ae86cc``, the records part).
 
 Two full runs were made. The first describes commit ``202d781``. The second describes ``325ef47``, which adds the boundary registers below, the window's second timing pass on its commit stage and delta queues, and the lane-field fix of the block memory (see Gate-level simulation). For the second run, the netlists of ``bfec_regs``, ``bfec_handoff`` and ``bfec_top`` were built from ``5890599``, whose sources for these three are those of ``325ef47``. The commit stage, delta queues, block memory and window top were synthesized again (``make -j3 SYN_THREADS=3 synth``, 12 min 12 s with the link), and every other netlist was kept from the first run. Both links ran with ``tools/time_top.tcl`` as committed in ``4638fcc``.
 
@@ -369,7 +369,7 @@ Sub-module tops
 
 ``syn/modules.mk`` names the sub-modules that synthesis and the router take as tops, with their file lists, parameter overrides (``NAME=VALUE``) and layout settings. ``make synth-<module>``, ``make pnr-<module>`` and ``make eq-<module>`` work on them as on a unit. The window parts have thousands of pins on a small core, so their pins take every routing track.
 
-The window parts below were built by ``make synth`` and describe commit ``325ef47``. The scheduler and tracker were synthesized for ``202d781`` with 2 threads beside the large units, and the commit stage, delta queues and block memory again for ``325ef47`` with 3 threads each, on a machine with little else running. The commit stage and delta queues now read their own port budgets (``syn/bfec_sc_win_commit.sdc``, ``syn/bfec_sc_win_dq.sdc``). The syndrome store, records and drain are unchanged since ``cf9b300`` and kept their netlists, with the figures of the build that made them.
+The window parts below were built by ``make synth`` and describe commit ``325ef47``. The scheduler and tracker were synthesized for ``202d781`` with 2 threads beside the large units, and the commit stage, delta queues and block memory again for ``325ef47`` with 3 threads each, on a machine with little else running. The commit stage and delta queues now read their own port budgets (``syn/bfec_sc_win_commit.sdc``, ``syn/bfec_sc_win_dq.sdc``), and so does the tracker (``syn/bfec_sc_win_track.sdc``, see Layout). The syndrome store, records and drain are unchanged since ``cf9b300`` and kept their netlists, with the figures of the build that made them.
 
 .. list-table:: Sub-modules synthesized alone at the slow corner (``make synth-<module>``)
    :header-rows: 1
@@ -654,6 +654,7 @@ Sub-modules are laid out by ``make pnr-<module>`` with the same config and const
 
    * - Module
      - Size
+     - Commit
      - Die (um)
      - Instances
      - Signal nets
@@ -663,9 +664,12 @@ Sub-modules are laid out by ``make pnr-<module>`` with the same config and const
      - WC hold (ps)
      - BC setup (ps)
      - BC hold (ps)
-     - Layout time
+     - Time
+     - Peak memory (GB)
+     - ``PNR_CORES``
    * - ``bfec_sc_win_drain``
      - full
+     - ``cf9b300``
      - 146.4 x 146.4
      - 189,364
      - 126,051
@@ -676,8 +680,11 @@ Sub-modules are laid out by ``make pnr-<module>`` with the same config and const
      - 895.1
      - -53.1
      - 36 min 42 s
+     - not recorded
+     - not recorded
    * - ``bfec_sc_win_drain``, second attempt
      - full, ``syn/bfec_sc_win_drain.sdc``
+     - ``a83832a``
      - 146.4 x 146.4
      - 174,414
      - 90,689
@@ -687,9 +694,102 @@ Sub-modules are laid out by ``make pnr-<module>`` with the same config and const
      - 44.5
      - 897.0
      - 18.5
-     - 3 min 51 s with equivalence
+     - 3 min 51 s with synthesis and equivalence
+     - 2.0
+     - 8
+   * - ``bfec_sc_win_sched``
+     - full
+     - ``48fc047``
+     - 47.2 x 47.2
+     - 15,132
+     - 6,912
+     - 0
+     - 0
+     - 153.9
+     - 68.6
+     - 699.8
+     - 27.7
+     - 1 min 42 s with synthesis and equivalence
+     - 0.43
+     - 6
+   * - ``bfec_sc_win_dq``
+     - full, ``syn/bfec_sc_win_dq.sdc`` with a minimum input delay of 120 ps
+     - ``edc7dec``
+     - 180.4 x 180.4
+     - 287,531
+     - 176,157
+     - 0
+     - 0
+     - 493.2
+     - 64.4
+     - 865.8
+     - 33.9
+     - 9 min 6 s with equivalence
+     - 2.4
+     - 6
+   * - ``bfec_sc_win_commit``
+     - full, ``syn/bfec_sc_win_commit.sdc``
+     - ``edc7dec``
+     - 276.7 x 276.7
+     - 695,147
+     - 330,309
+     - 0
+     - 0
+     - 94.8
+     - 43.9
+     - 250.4
+     - 11.8
+     - 23 min 17 s with equivalence
+     - 4.8
+     - 6
+   * - ``bfec_sc_win_track``
+     - full, ``syn/bfec_sc_win_track.sdc`` with the unit minimum delay
+     - ``346debc``
+     - 188.8 x 188.8
+     - 355,344
+     - 173,633
+     - 0
+     - 0
+     - -9.0
+     - 140.6
+     - 376.1
+     - 58.5
+     - 18 min 22 s, stopped at the slack check
+     - 2.7
+     - 6
+   * - ``bfec_sc_win_track``, second attempt
+     - full, ``syn/bfec_sc_win_track.sdc``
+     - ``35c3c4e``
+     - 188.8 x 188.8
+     - 352,350
+     - 171,789
+     - 0
+     - 0
+     - 33.3
+     - 121.7
+     - 391.4
+     - 87.1
+     - 15 min 19 s with synthesis and equivalence
+     - 2.7
+     - 6
+   * - ``bfec_sc_win_rec``, second attempt
+     - full, ``syn/bfec_sc_win_rec.sdc``, core at 9%
+     - ``79ac866``
+     - 449.8 x 449.8
+     - 926,673
+     - 232,458
+     - 0
+     - 0
+     - -155.4
+     - 30.6
+     - 77.1
+     - 11.6
+     - 11 min 46 s, stopped at the slack check
+     - 4.1
+     - 6
    * - ``bfec_ldpc_cnu``
      - one check-node unit
+     - ``da9d0d1``
      - 39.7 x 39.7
      - 10,842
      - 5,711
@@ -700,8 +800,11 @@ Sub-modules are laid out by ``make pnr-<module>`` with the same config and const
      - 774.7
      - 13.8
      - 4 min 55 s
+     - not recorded
+     - not recorded
    * - ``bfec_ldpc_layer``
      - one layer stage of one codeword (``LAYER=0``)
+     - ``da9d0d1``
      - 149.2 x 149.2
      - 184,452
      - 108,648
@@ -712,17 +815,68 @@ Sub-modules are laid out by ``make pnr-<module>`` with the same config and const
      - 702.0
      - 21.7
      - 23 min 17 s
+     - not recorded
+     - not recorded
+   * - ``bfec_ldpc_cnu``
+     - one check-node unit
+     - ``da91404``
+     - 39.7 x 39.7
+     - 10,842
+     - 5,711
+     - 0
+     - 0
+     - 306.5
+     - 42.2
+     - 774.7
+     - 13.8
+     - 1 min 35 s with synthesis and equivalence
+     - 0.41
+     - 6
+   * - ``bfec_ldpc_layer``
+     - one layer stage of one codeword (``LAYER=0``)
+     - ``346debc``
+     - 151.0 x 151.0
+     - 191,393
+     - 114,856
+     - 0
+     - 0
+     - 428.6
+     - 62.9
+     - 846.9
+     - 24.6
+     - 6 min 19 s with synthesis and equivalence
+     - 1.6
+     - 6
 
 ``bfec_sc_win_drain`` misses hold at both corners on about 8,000 endpoints, by up to 53 ps, in the table's attempt from commit ``cf9b300``. Each is a path from an input port, which the constraints give a minimum delay of 20 ps, through a few gates into a row register whose clock arrives 140 ps (BC) or 218 ps (WC) after the ideal edge. Hold repair inserted 16,684 buffers at the clock tree stage and stopped at its buffer limit. The input budget assumes an ideal clock at the launching neighbour, while the router measures a propagated clock at the capturing register, so a block whose inputs feed registers almost directly misses hold by about its clock insertion delay. Equivalence and the reset check were not run on the drain, because ``make pnr-<module>`` stops at the failed slack check.
 
 Inside the window every drain input is launched by a block memory macro or a register on the same clock tree as the drain's rows. For the second attempt ``syn/bfec_sc_win_drain.sdc`` is therefore read after ``syn/bfec.sdc`` for the drain alone, by synthesis and layout. It gives every input a minimum delay of 120 ps, the smaller insertion delay of the first attempt less 20 ps for skew between branches. The units keep their constraints and port budgets. Synthesis does not time hold, so the drain netlist was kept and not synthesized again for this file. The second attempt was laid out from commit ``a83832a`` (the drain's RTL is that of ``325ef47``) by ``make pnr-bfec_sc_win_drain PNR_CORES=8`` with the machine to itself. It met setup and hold at both corners with no unrouted net and no router DRC violation, and its routed netlist was proved equal to its RTL. It took 3 min 51 s from synthesis to the equivalence verdict and peaked at 2.0 GB, against 36 min 42 s for the first attempt, whose hold repair had inserted 16,684 buffers. ``make pnr-<unit>`` then ran the reset check for units only. It was run later on the copy of the routed netlist that the equivalence check kept (see Reset check of sub-modules).
 
-The two inner decoder sub-modules were proved equal to their RTL by the last step of ``make pnr-<module>``, ``bfec_ldpc_cnu`` in 24 s and ``bfec_ldpc_layer`` in 1 min 22 s. They were synthesized with 4,522 cells (652 flops) and 73,655 cells (10,944 flops), with 241 ps and 139 ps of slack by the estimate.
+The other rows name the commit they were laid out from. Up to the tracker's first attempt the RTL is that of ``48fc047``, which holds the two decoder changes after ``da9d0d1`` (the odd tree node and the last message-delay stage), and later rows take the RTL of ``d2e80f0``, where the tracker is unchanged. Each ran as ``make pnr-<module> PNR_CORES=6`` while a unit layout held the large lane, on a machine shared by the whole team at a load of 40 or more. The time runs from the start of the target to the equivalence verdict, with synthesis where the netlist was out of date, and the peak is the resident memory of the largest process. Every one of them that passed the slack check was proved equal to its RTL by the last step of the target.
+
+The scheduler keeps the unit budget on every port. Its outputs leave registers, and its worst path at WC runs from the window's launch strobe ``i_start``, with 833 ps of input budget, into the issue register.
+
+The delta queues read ``syn/bfec_sc_win_dq.sdc``. The queries come from the scheduler's issue register, the slot through the window top's select on the slot table, and the hits go into the tracker's stale bits, so each side keeps 300 ps. Every input is launched by a register on the window's clock tree, and the input stage takes the pushes straight into registers, so the inputs also get a minimum delay. Their layout used the drain's 120 ps. The part's own clock reaches its registers 126 ps after the ideal edge at BC at the earliest (205 ps at WC), so the drain's rule gives 106 ps, and the file now says 100 ps. The same routed layout timed again with 100 ps keeps 44.4 ps of hold slack at WC and 31.0 ps at BC, on a push into the input stage. One minimum delay cannot follow both corners, so hold repair still buffered the input paths at WC, where the clock arrives about 100 ps later than at BC. It inserted 24,180 buffers at the clock tree stage, where it stopped at its buffer limit, and 27,927 after global routing, and the slack check still passed.
+
+The commit stages read ``syn/bfec_sc_win_commit.sdc``. Its stale-bit inputs used to have 300 ps, which no tracker can meet, because the query path starts at the commit stages' own query registers and passes the tracker's select of one bit in 2,048. They now arrive at 1,733 ps and go through one OR into the stale registers. That capture is the worst setup path at WC, with 94.8 ps to spare. The inputs keep the drain's minimum delay of 120 ps, below the 144 ps that the part's earliest insertion (164 ps at BC) would allow. Hold repair inserted 8,496 buffers at the clock tree stage and 3,928 after global routing, and the worst hold paths left are register to register between stages (``p2_value_r`` to ``u_value_r``, 11.8 ps at BC). At 4.8 GB this layout used more than the 4 GB that the small lane allows for. A layout of the commit stages from the RTL of ``d2e80f0`` (``0e22796``) stopped at its final report, when the disk was full, and was not run again.
+
+The check-node unit gave the same figures on the RTL of ``48fc047`` as on that of ``da9d0d1``, and its netlist has the same 4,522 cells and 652 flops, so the odd tree node changed no gate count. The layer stage now registers its messages inside the stage. Its netlist has 75,154 cells and 11,456 flops against 73,655 and 10,944 at ``da9d0d1``, and its setup slack at WC grew from 126.5 to 428.6 ps, with the worst path from ``i_post`` into a check-node register.
+
+The tracker reads ``syn/bfec_sc_win_track.sdc``. Its query path is one register-to-register path of the commit stages that passes the tracker's select of one bit in 2,048, so both ends of its budget come from the commit stages' layout, timed in their clock. The queries leave at 1,056 ps at WC and the stale bits must be in by 1,828 ps, which leaves the tracker 772 ps (input delay 1,060 ps, output delay 210 ps). The queued flags come from the delta queues' compare, which their layout delivers 940 ps after queries that the scheduler's layout delivers within 300 ps, so they arrive at 1,300 ps. The marks arrive at 730 ps, the commit stages' figure for their mark register. The first attempt kept the unit minimum delay of 20 ps and missed setup at WC by 9.0 ps on one endpoint, from ``i_queued[2]`` into ``bit_r[1876]``. Of that path's 940 ps, about 340 ps were hold buffers, two behind the input and eight in front of the register, which hold repair had inserted for the short paths from the other inputs into the same stale bits. The part's clock reaches those registers 116 ps after the ideal edge at BC and 195 ps at WC, while the unit minimum delay assumes an ideal launching clock. The select itself met with the commit stages' budget. The second attempt gives every input a minimum delay of 95 ps, the part's earliest insertion less 20 ps. Hold repair then inserted 10 buffers at the clock tree stage and 671 after global routing, against 842 and 1,053 in the first attempt, and the tracker met both corners. Its worst path at WC is the select itself (``i_query_ofs[9]`` to ``o_query_bit[4]``), with 33.3 ps of the 772 ps to spare.
+
+``make pnr-<module>`` does not run the reset check. The reset benches for the parts, which are not yet in this tree, were run on these routed netlists in place (``make gls-reset-routed-<module>``), with 33 checks for a window part and 16 for the check-node unit, whose outputs have no reset and are checked once the first word has passed. The scheduler, delta queues and check-node unit passed. The commit stages failed one check of 33, with ``o_ev_refused[0]`` unknown in the first cycle after a one-cycle reset, as on their synthesized netlist. That layout describes ``48fc047``, and the RTL has since held the event registers at zero in the cycle after a reset (``4beddbc``).
+
+The records part is laid out from the RTL of ``d2e80f0``, whose access record registers the crossing to the block memory. It reads ``syn/bfec_sc_win_rec.sdc``, which gives the pass state and slot table 100 ps and the commit bits 1,783 ps, and to which we added a minimum input delay of 100 ps, the delta queues' figure, since every input comes from a register or a macro on the window's clock tree. The first attempt stopped at pin placement, because 35,473 pins do not fit the 16,828 positions at every track around a core at 45% utilization. The second attempt takes a core at 9% (``syn/modules.mk``). It routed with no unrouted net and no DRC violation and met hold at both corners and setup at BC, but missed setup at WC by 155.4 ps (total -52,300.6 ps), so the target stopped before the equivalence check. The worst path runs from ``i_q_last[5]`` to ``o_feed[615]``. Both ends keep the unit budget, which leaves the path 367 ps, and it takes 522 ps, because the compare with the last stripe number gates every bit of the feed, and on a core spread to 450 um for the pins its net is driven through a chain of seven inverters. Inside the window ``i_q_last`` comes from the scheduler's register, which its layout delivers 371 ps after the edge with about 90 ps of its own clock insertion, and the commit stages' layout needs the feed by 966 ps with about 290 ps of insertion. Taken relative to each part's clock, that leaves the path about 395 ps, so it would miss by about 130 ps with the neighbours' own figures too. We made no third attempt, and the records part is recorded at this figure. A register between the compare and the feed, or a feed built from a stripe number registered one cycle early, would take the compare off this path.
 
 Units not laid out whole
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-We do not lay out ``bfec_ldpc_dec`` (1,775,709 cells) or ``bfec_sc_window`` (2,190,336 cells and 224 macros) whole. ``bfec_handoff``, with 376,525 cells, took 30 minutes and 6.1 GB on 6 cores at ``48fc047``. At the same memory for each cell the inner decoder would need about 29 GB and the window more, against 24 GB on a shared machine, and at the same time for each cell the inner decoder alone would take over two hours. Of their parts, one check-node unit (``bfec_ldpc_cnu``) and one layer stage (``bfec_ldpc_layer``, ``LAYER=0``) of the inner decoder are laid out, at ``da9d0d1``, and of the window only the drain, which met both corners in its second attempt (above).
+We do not lay out ``bfec_ldpc_dec`` (1,775,709 cells) or ``bfec_sc_window`` (2,190,336 cells and 224 macros) whole. ``bfec_handoff``, with 376,525 cells, took 30 minutes and 6.1 GB on 6 cores at ``48fc047``. At the same memory for each cell the inner decoder would need about 29 GB and the window more, against 24 GB on a shared machine, and at the same time for each cell the inner decoder alone would take over two hours. Their parts are laid out alone instead (see the table above):
+
+- Inner decoder: one check-node unit (``bfec_ldpc_cnu``, 4,522 cells) and one layer stage of one codeword (``bfec_ldpc_layer`` with ``LAYER=0``, 75,154 cells), each at ``48fc047`` and before at ``da9d0d1``. Not laid out this round: ``bfec_ldpc_codeword``, a large-lane job.
+- Window: the scheduler (6,197 cells), delta queues (100,866) and commit stages (264,519) with the RTL of ``48fc047``, the tracker (144,769) with the RTL of ``d2e80f0``, which is that of ``48fc047`` for the tracker, and the drain (65,533) at ``325ef47``. Laid out but not closed: the records part (129,015 cells at ``d2e80f0``), whose second layout misses setup at WC by 155.4 ps (above). Not laid out this round: the syndrome store (694,140 cells) and the block memory (453,808 cells at ``64006b1``, 224 macros), which belong to the large lane, and the window top. The commit stages' layout predates the event-register change of ``4beddbc``.
+
+Every part listed but the records part met setup and hold at both corners, with no unrouted net and no router DRC violation, and was proved equal to its RTL. A part alone is timed against its own clock tree and its neighbours' budgets, so the window's paths between parts are closed only as far as those budgets hold. One does not. The delta queue counts leave the queues' valid registers 405 ps after their clock at WC (the queues' layout, with the unit budget on ``o_count``), and the commit stages take 1,747 ps from ``i_dq_count`` to their decision registers (their layout, which assumes the counts 300 ps after the edge). With setup and the 50 ps uncertainty the path between the two layouts is about 130 ps longer than the period, before the wire between the parts. The queues used their loose output budget for small buffers, so a tighter ``o_count`` budget for the queues would win back part of it, and this has not been tried.
 
 Equivalence
 -----------
@@ -753,8 +907,35 @@ Equivalence
    * - ``bfec_handoff`` (``48fc047``)
      - equivalent (9,364 compare points)
      - 3 min 19 s, 5.9 GB
+   * - ``bfec_sc_win_drain`` (``a83832a``, second attempt)
+     - equivalent
+     - not recorded
+   * - ``bfec_ldpc_cnu`` (``da9d0d1``)
+     - equivalent
+     - 24 s
+   * - ``bfec_ldpc_layer`` (``da9d0d1``)
+     - equivalent
+     - 1 min 22 s
+   * - ``bfec_sc_win_sched`` (``48fc047``)
+     - equivalent
+     - 10 s
+   * - ``bfec_sc_win_dq`` (``edc7dec``)
+     - equivalent
+     - 1 min 5 s
+   * - ``bfec_sc_win_commit`` (``edc7dec``)
+     - equivalent
+     - 4 min 14 s
+   * - ``bfec_ldpc_cnu`` (``da91404``)
+     - equivalent
+     - 6 s
+   * - ``bfec_ldpc_layer`` (``346debc``)
+     - equivalent
+     - 48 s
+   * - ``bfec_sc_win_track`` (``35c3c4e``, second attempt)
+     - equivalent
+     - 1 min 25 s
 
-Every row but that of ``bfec_tx`` was checked by ``make pnr-<unit>`` in the same run as the layout. To show that the check can fail, one ``AND2`` in a copy of the routed ``bfec_regs`` netlist of ``202d781`` was turned into an ``OR2``, and the check reported the copy not equivalent (exit 1).
+Every row of a unit but that of ``bfec_tx`` and every row of a sub-module was checked by ``make pnr-<unit>`` or ``make pnr-<module>`` in the same run as the layout. To show that the check can fail, one ``AND2`` in a copy of the routed ``bfec_regs`` netlist of ``202d781`` was turned into an ``OR2``, and the check reported the copy not equivalent (exit 1).
 
 Gate-level simulation
 ---------------------
@@ -1208,7 +1389,7 @@ Not run
 
 - A third layout of ``bfec_framer``, with the configuration copies loaded without a reset, which would take ``i_rst_n`` off the three paths that miss in the second attempt.
 - The equivalence check of the routed ``bfec_framer`` (``make eq-bfec_framer``), stopped without a verdict after 14 min 30 s.
-- Layout of ``bfec_ldpc_dec`` and ``bfec_sc_window`` whole (see Units not laid out whole), and of ``bfec_ldpc_codeword`` and the window parts other than the drain.
+- Layout of ``bfec_ldpc_dec`` and ``bfec_sc_window`` whole, and of ``bfec_ldpc_codeword``, the syndrome store, the block memory and the window top (see Units not laid out whole), a third layout of the records part, and a layout of the commit stages with the event-register change of ``4beddbc`` (it stopped on a full disk).
 - ``bfec_tx`` again on the current design. Its layout describes ``cf9b300`` or earlier, before its path resets were registered (``c65801d``).
 - ``bfec_rx_out`` again. Its layout describes ``202d781``, and since then only constants of ``bfec_pkg`` have changed among its sources.
 - Equivalence of any netlist of ``make synth`` before layout. The full design is not checked for equivalence as a whole.
