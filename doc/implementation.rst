@@ -554,16 +554,16 @@ The flow settings are:
      - 734.8
      - 9.6
    * - ``bfec_tx``
-     - ``cf9b300`` or earlier
-     - 319.0 x 319.0
-     - 753,607
-     - 364,124
+     - ``69cb6d3``
+     - 319.2 x 319.2
+     - 761,523
+     - 373,165
      - 0
      - 0
-     - 38.9
-     - 58.4
-     - 206.5
-     - 16.4
+     - 41.4
+     - 47.1
+     - 214.0
+     - 13.9
    * - ``bfec_handoff``
      - ``48fc047``
      - 383.4 x 383.4
@@ -602,40 +602,53 @@ Instances include tap, fill and decap cells and the buffers that repair adds. Th
 
 The rows of ``48fc047`` come from one round of ``make pnr-<unit>`` with ``PNR_CORES=6``. ``bfec_handoff`` ran in the large lane, and the three small units ran one after another beside it, while simulations of other work kept the machine at a load of 10 to 52. Each of the four met setup and hold at both corners with no unrouted net and no router DRC violation, and in the same run its routed netlist was proved equal to its RTL and left reset with every control output known. ``bfec_bch_dec`` and ``bfec_outer_dec`` were routed from the same netlists as in their earlier layouts, and the router gave the same slacks to the tenth of a picosecond.
 
-.. list-table:: Run times of the layouts of ``48fc047`` (``make pnr-<unit> PNR_CORES=6``)
+.. list-table:: Run times of the layouts of ``48fc047`` and ``69cb6d3`` (``make pnr-<unit>``)
    :header-rows: 1
 
    * - Unit
+     - ``PNR_CORES``
      - Floorplan to corner report
      - Whole target
      - Peak memory of the layout
      - Hold buffers (clock tree, global route)
    * - ``bfec_regs``
+     - 6
      - 2 min 3 s
      - 2 min 12 s
      - 0.4 GB
      - 371, 39
    * - ``bfec_bch_dec``
+     - 6
      - 4 min 46 s
      - 11 min 12 s
      - 0.5 GB
      - 118, 50
    * - ``bfec_outer_dec``
+     - 6
      - 11 min 20 s
      - 12 min 53 s
      - 1.3 GB
      - 117, 121
    * - ``bfec_handoff``
+     - 6
      - 30 min 18 s
      - 34 min 46 s
      - 6.1 GB (6,099,612 kB)
      - 37,074, 6,139
+   * - ``bfec_tx``
+     - 8
+     - 17 min 17 s
+     - 21 min 14 s
+     - 5.6 GB (5,614,764 kB)
+     - 18,502, 8,342
 
-The whole target includes the equivalence check and the reset check, and for the handoff its synthesis (1 min 2 s with ``SYN_THREADS=6``). The three small units had been synthesized by ``make synth-<unit>`` just before. The equivalence check of ``bfec_bch_dec`` took 6 min 20 s at a load of about 50, against 1 min 38 s at ``cf9b300``.
+The whole target includes the equivalence check and the reset check, and for the handoff and the transmit path their synthesis (1 min 2 s with ``SYN_THREADS=6`` and 1 min 19 s with 8). The three small units had been synthesized by ``make synth-<unit>`` just before. The equivalence check of ``bfec_bch_dec`` took 6 min 20 s at a load of about 50, against 1 min 38 s at ``cf9b300``.
 
 ``bfec_handoff`` is laid out with its own settings from ``syn/modules.mk``, a core at 35% utilization and pins on every track. Its first attempt, at ``202d781``, stopped at pin placement, because 24,404 pins do not fit the 14,052 positions that a core at 45% utilization has at every second track. Hold repair found 2,672 endpoints short at the clock tree stage and inserted 37,074 buffers, then 1,268 after global route with 6,139 buffers. The global route first overflowed on 6,465 tracks and ended with one track over on one edge. Detailed routing, where the layout peaked, finished with no violation. The worst setup path at the slow corner keeps 44.7 ps. It runs from the input ``i_cw[671]`` into the adder tree of the correction count (``u_corr.leaf_r[27]``), and 25 of its cells are hold buffers (911 ps), because the clock reaches that register 348 ps after the ideal edge while the input's minimum delay of 20 ps is taken from the ideal edge. This is the framer's input problem (below) in a milder form. The routed netlist has 477,293 cells without tap and fill cells.
 
-``bfec_rx_out`` took 18 min 11 s from floorplan to the corner report at ``202d781`` with ``PNR_CORES=8``, and peaked at 3.1 GB. Its routed netlist was proved equal to its RTL and passed the reset check in the same run of ``make pnr-bfec_rx_out`` (22 min 13 s in all). Its fast-corner hold slack (9.6 ps) is below the 10 ps margin that hold repair aims at but not negative, so the layout passes. ``make pnr`` (both small units with synthesis and equivalence) took 6 min 51 s at ``cf9b300``. ``bfec_tx`` took 55 min 27 s with ``PNR_CORES=6`` on a machine at a load of 40 to 80, and peaked at 5.4 GB in detailed routing. Its global route first overflowed on 7,255 tracks and ended with 494 edges over their adjusted capacity, each with free tracks left, and detailed routing finished with no violation.
+``bfec_tx`` was laid out at ``69cb6d3``, whose transmit sources are those of ``48fc047``, with ``PNR_CORES=8`` at a load of 4 to 12, after the other layouts had ended. The first start stopped at the end of clock tree synthesis, when the disk was full for a moment, and the second started again from an empty folder. Synthesis gave the netlist of ``325ef47`` byte for byte (1 min 19 s). Hold repair found 2,137 endpoints short at the clock tree stage and inserted 18,502 buffers, then 2,062 after global route with 8,342 buffers. The global route first overflowed on 34,095 tracks and ended with 1,845 edges over their adjusted capacity, each with free tracks left. Detailed routing, where the layout peaked, finished with no violation. The worst setup path at the slow corner keeps 41.4 ps and runs from ``i_tx_en`` straight to ``o_line_valid``, a path that the port budgets leave 20% of the period. The earlier layout, at ``cf9b300`` or earlier and before the path resets were registered (``c65801d``), took 55 min 27 s with ``PNR_CORES=6`` at a load of 40 to 80 and peaked at 5.4 GB.
+
+``bfec_rx_out`` took 18 min 11 s from floorplan to the corner report at ``202d781`` with ``PNR_CORES=8``, and peaked at 3.1 GB. Its routed netlist was proved equal to its RTL and passed the reset check in the same run of ``make pnr-bfec_rx_out`` (22 min 13 s in all). Its fast-corner hold slack (9.6 ps) is below the 10 ps margin that hold repair aims at but not negative, so the layout passes. ``make pnr`` (both small units with synthesis and equivalence) took 6 min 51 s at ``cf9b300``.
 
 ``bfec_framer`` was laid out for the first time, from the netlist of ``325ef47``, by ``make pnr-bfec_framer PNR_CORES=8`` with the default settings (its 11,567 pins fit at every second track). It took 45 min 17 s and peaked at 9.9 GB (9,882,372 kB), while a whole CI run shared the machine. Detailed routing finished with no violation and no unrouted net, and hold is met at both corners, but the slow corner misses setup by 77.3 ps (total -1,971.7 ps), so the target stopped before the equivalence check and the reset check of the routed netlist. The worst paths run from ``i_valid`` to the enables of the input word register ``word_r``. The clock reaches those registers 443 ps after the ideal edge, while the input's minimum delay of 20 ps is taken from an ideal launching clock, so hold repair put about 450 ps of buffers on the input paths (57 hold buffers on the worst one), on top of the 833 ps input budget. This is the drain's hold problem again, seen from the setup side. Inside ``bfec_top`` the input comes from ``llr_valid_r`` on the same clock tree. This was the first attempt.
 
@@ -901,9 +914,9 @@ Equivalence
    * - ``bfec_rx_out`` (``202d781``)
      - equivalent
      - 4 min
-   * - ``bfec_tx`` (``cf9b300`` or earlier)
+   * - ``bfec_tx`` (``69cb6d3``)
      - equivalent (1,157 compare points)
-     - 30 min 39 s, 4.7 GB
+     - 3 min 52 s, 5.0 GB
    * - ``bfec_handoff`` (``48fc047``)
      - equivalent (9,364 compare points)
      - 3 min 19 s, 5.9 GB
@@ -935,7 +948,7 @@ Equivalence
      - equivalent
      - 1 min 25 s
 
-Every row of a unit but that of ``bfec_tx`` and every row of a sub-module was checked by ``make pnr-<unit>`` or ``make pnr-<module>`` in the same run as the layout. To show that the check can fail, one ``AND2`` in a copy of the routed ``bfec_regs`` netlist of ``202d781`` was turned into an ``OR2``, and the check reported the copy not equivalent (exit 1).
+Every row was checked by ``make pnr-<unit>`` or ``make pnr-<module>`` in the same run as the layout. To show that the check can fail, one ``AND2`` in a copy of the routed ``bfec_regs`` netlist of ``202d781`` was turned into an ``OR2``, and the check reported the copy not equivalent (exit 1).
 
 Gate-level simulation
 ---------------------
@@ -975,7 +988,7 @@ Before this run the handoff bench left ``i_llr_valid`` open, and the output-stag
    * - ``bfec_tx``
      - ``o_tx_tready``, ``o_line_valid`` and the three event outputs
      - pass
-     - pass, ``cf9b300`` or earlier
+     - pass, ``69cb6d3``
    * - ``bfec_handoff``
      - block strobes, ``o_eos``, the tile, row and column syndrome valids, ``o_ev_inner_corr``
      - pass
@@ -993,9 +1006,9 @@ Before this run the handoff bench left ``i_llr_valid`` open, and the output-stag
      - pass (joined from its parts)
      - not laid out
 
-The table describes the first reset alone (17 checks). The one-cycle reset after unknown inputs was added in ``a4125fa``. With it, ``bfec_bch_dec`` and ``bfec_outer_dec`` (synthesized from ``48fc047``) and ``bfec_rx_out``, ``bfec_handoff`` and ``bfec_framer`` (netlists of another build, read with ``GLS_NETLIST_DIR``) pass all 33 checks, and every unit bench passes on its RTL. ``bfec_tx``, ``bfec_ldpc_dec``, ``bfec_sc_window`` and ``bfec_top`` were not run again on a netlist: no transmit netlist was at hand, and the other three are over a million cells.
+The table describes the first reset alone (17 checks). The one-cycle reset after unknown inputs was added in ``a4125fa``. With it, ``bfec_bch_dec`` and ``bfec_outer_dec`` (synthesized from ``48fc047``) and ``bfec_rx_out``, ``bfec_handoff`` and ``bfec_framer`` (netlists of another build, read with ``GLS_NETLIST_DIR``) pass all 33 checks, and every unit bench passes on its RTL. The synthesized and routed netlists of ``bfec_tx`` (``69cb6d3``) and the routed ``bfec_bch_dec``, ``bfec_outer_dec`` and ``bfec_handoff`` of ``48fc047`` pass all 33 checks as well (``make gls-reset-bfec_tx``, ``make gls-reset-routed-<unit>`` at ``3ac7f9b``). ``bfec_regs`` keeps its own bench of 17 checks. ``bfec_ldpc_dec``, ``bfec_sc_window`` and ``bfec_top`` were not run again on a netlist, because they are over a million cells.
 
-The routed results of ``48fc047`` and of ``bfec_rx_out`` were obtained by ``make pnr-<unit>`` in the same run as the layout, and that of ``bfec_tx`` on its layout of ``cf9b300`` or earlier. The routed ``bfec_outer_dec`` was checked for the first time at ``48fc047``. The four routed netlists of ``48fc047`` passed again by ``make gls-reset-routed-<unit>`` after ``86c1a3e``, which fails a simulation on any error line in its log and not only on its exit status. Both results of ``bfec_framer`` describe ``a58a634``: its synthesized netlist passed ``make gls-reset-bfec_framer`` (6 s, 0.7 GB), and the routed netlist of its second layout passed ``make gls-reset-routed-bfec_framer`` (3 s, 0.9 GB), although that layout misses setup.
+The routed results of ``48fc047``, ``69cb6d3`` and ``202d781`` were obtained by ``make pnr-<unit>`` in the same run as the layout. The routed ``bfec_outer_dec`` was checked for the first time at ``48fc047``. The four routed netlists of ``48fc047`` passed again by ``make gls-reset-routed-<unit>`` after ``86c1a3e``, which fails a simulation on any error line in its log and not only on its exit status. Both results of ``bfec_framer`` describe ``a58a634``: its synthesized netlist passed ``make gls-reset-bfec_framer`` (6 s, 0.7 GB), and the routed netlist of its second layout passed ``make gls-reset-routed-bfec_framer`` (3 s, 0.9 GB), although that layout misses setup.
 
 ``make gls-reset-bfec_top`` runs the same check on the linked netlist (5,493,414 cells), with the eight control outputs of ``bfec_top``: ``o_rx_tvalid``, ``o_rx_tlast``, ``o_rx_tuser``, ``o_tx_tready``, ``o_line_valid``, ``o_pready``, ``o_pslverr`` and ``o_irq``. All 17 checks passed, in 56 s and 7.0 GB.
 
@@ -1390,7 +1403,6 @@ Not run
 - A third layout of ``bfec_framer``, with the configuration copies loaded without a reset, which would take ``i_rst_n`` off the three paths that miss in the second attempt.
 - The equivalence check of the routed ``bfec_framer`` (``make eq-bfec_framer``), stopped without a verdict after 14 min 30 s.
 - Layout of ``bfec_ldpc_dec`` and ``bfec_sc_window`` whole, and of ``bfec_ldpc_codeword``, the syndrome store, the block memory and the window top (see Units not laid out whole), a third layout of the records part, and a layout of the commit stages with the event-register change of ``4beddbc`` (it stopped on a full disk).
-- ``bfec_tx`` again on the current design. Its layout describes ``cf9b300`` or earlier, before its path resets were registered (``c65801d``).
 - ``bfec_rx_out`` again. Its layout describes ``202d781``, and since then only constants of ``bfec_pkg`` have changed among its sources.
 - Equivalence of any netlist of ``make synth`` before layout. The full design is not checked for equivalence as a whole.
 - The reset check on the routed syndrome store and block memory, which have not been laid out, and on a routed commit stage with the event change of ``4beddbc``.
