@@ -1,11 +1,11 @@
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
-#include <sys/wait.h>
 #include <time.h>
 #include <unistd.h>
 
 #include "bfec_internal.h"
+#include "bfec_jobs.h"
 #include "bfec_model.h"
 
 #define WARM_FRAMES 4
@@ -193,8 +193,11 @@ static void run_worker(int job, long frames, int fd)
 
 /* POINT */
 
-static void add_result(result_t *sum, const result_t *part)
+static void add_result(void *sum_bytes, const void *part_bytes)
 {
+    result_t *sum = sum_bytes;
+    const result_t *part = part_bytes;
+
     sum->pre_errors += part->pre_errors;
     sum->pre_bits += part->pre_bits;
     sum->frames += part->frames;
@@ -225,37 +228,7 @@ static void add_result(result_t *sum, const result_t *part)
 
 static int run_point(result_t *sum)
 {
-    int fds[MAX_JOBS];
-    pid_t pids[MAX_JOBS];
-
-    memset(sum, 0, sizeof(*sum));
-    for (int j = 0; j < opt.jobs; j++) {
-        int pipefd[2];
-        long share = opt.frames / opt.jobs + (j < opt.frames % opt.jobs);
-        if (pipe(pipefd))
-            return -1;
-        pids[j] = fork();
-        if (pids[j] == 0) {
-            close(pipefd[0]);
-            run_worker(j, share, pipefd[1]);
-            _exit(0);
-        }
-        close(pipefd[1]);
-        fds[j] = pipefd[0];
-    }
-    int bad = 0;
-    for (int j = 0; j < opt.jobs; j++) {
-        result_t part;
-        int status;
-        if (read(fds[j], &part, sizeof(part)) != (ssize_t)sizeof(part))
-            bad = 1;
-        else
-            add_result(sum, &part);
-        close(fds[j]);
-        waitpid(pids[j], &status, 0);
-        bad |= !WIFEXITED(status) || WEXITSTATUS(status) != 0;
-    }
-    return bad ? -1 : 0;
+    return bfec_run_jobs(opt.jobs, opt.frames, sizeof(*sum), run_worker, add_result, sum);
 }
 
 /* REPORT */

@@ -25,10 +25,10 @@ $(MODEL_BUILD)/bfec_wintest: $(MODEL_DIR)/wintest.c $(MODEL_DIR)/bfec_check.h $(
 $(MODEL_BUILD)/bfec_bursttest: $(MODEL_DIR)/bursttest.c $(MODEL_DIR)/bfec_check.h $(MODEL_SO)
 	gcc $(MODEL_CFLAGS) -o $@ $< $(MODEL_LINK)
 
-$(MODEL_BUILD)/bfec_perf: $(MODEL_DIR)/perf.c $(MODEL_SO)
+$(MODEL_BUILD)/bfec_perf: $(MODEL_DIR)/perf.c $(MODEL_DIR)/bfec_jobs.h $(MODEL_SO)
 	gcc $(MODEL_CFLAGS) -o $@ $< $(MODEL_LINK)
 
-$(MODEL_BUILD)/bfec_refusals: $(MODEL_DIR)/refusals.c $(MODEL_SO)
+$(MODEL_BUILD)/bfec_refusals: $(MODEL_DIR)/refusals.c $(MODEL_DIR)/bfec_jobs.h $(MODEL_SO)
 	gcc $(MODEL_CFLAGS) -o $@ $< $(MODEL_LINK)
 
 MODEL_VENV := $(MODEL_BUILD)/venv
