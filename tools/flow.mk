@@ -275,16 +275,15 @@ gls-top-noise-free: $(GLS_TOP_NETLISTS) $(MODEL_SO) $(TOP_TB_SO)
 # own netlist takes the units in RTL. A window part's netlist can stand in the same way. One
 # assertion of the window reads registers of the commit stages and the queues by name, and it
 # is compiled only while both are in RTL.
-GLS_WINDOW_PARTS := $(WINDOW_PARTS)
 gls_unit_defines_bfec_sc_win_commit := $(call sim_define,BFEC_COMMIT_DQ_NETLIST)
 gls_unit_defines_bfec_sc_win_dq := $(call sim_define,BFEC_COMMIT_DQ_NETLIST)
-GLS_UNITS := $(TOP_UNITS) bfec_bch_dec bfec_top $(GLS_WINDOW_PARTS)
+GLS_UNITS := $(TOP_UNITS) bfec_bch_dec bfec_top $(WINDOW_PARTS)
 GLS_RTL_FILES := $(foreach list,$(shell sed -n 's/^-f //p' $(RTL_F)),$(shell cat $(list))) \
   $(shell grep -v '^-f' $(RTL_F))
 gls_unit_lists_bfec_sc_window := rtl/window/window.f rtl/bch/bch.f
 gls_unit_lists = $(or $(gls_unit_lists_$(1)),rtl/$(unit_dir_$(1))/$(unit_dir_$(1)).f)
 gls_unit_rtl_bfec_top := rtl/top/bfec_top.sv
-$(foreach part,$(GLS_WINDOW_PARTS),$(eval gls_unit_rtl_$(part) := rtl/window/$(part).sv))
+$(foreach part,$(WINDOW_PARTS),$(eval gls_unit_rtl_$(part) := rtl/window/$(part).sv))
 gls_unit_rtl = $(or $(gls_unit_rtl_$(1)),$(filter-out %_pkg.sv,$(shell cat $(call gls_unit_lists,$(1)))))
 gls_unit_design = $(filter-out $(call gls_unit_rtl,$(1)),$(GLS_RTL_FILES)) $(call gls_unit_netlist,$(1))
 
