@@ -685,6 +685,31 @@ module bfec_tb;
     end_pass();
   endtask
 
+  // Noise-free runs with recoverable impairments. Every counter must equal the model's, and
+  // each impairment must have reached the input and left a correction.
+  task automatic test_impairment_counters(tb_cfg first);
+    logic [31:0] counts[CNT_COUNT];
+    int unsigned corrections;
+    start_pass(first);
+    run_to_end();
+    model_counters(counts);
+    expect_counter(counts, REG_CNT_MFC_JUMP, 0, "a continuous stream");
+    expect_counter(counts, REG_CNT_TX_LEN_ERR, 0, "an idle transmitter");
+    corrections = counts[0] + counts[1];  // CNT_INNER_CORR, CNT_SC_FLIPS
+    check(corrections > 0, $sformatf("%s: no inner correction and no staircase flip", cfg.name));
+    foreach (cfg.imps[i])
+      check(source.injected[cfg.imps[i].kind] > 0, $sformatf(
+            "%s: %s was never injected", cfg.name, cfg.imps[i].label));
+    reg_expect(REG_RX_STATE, RX_STATE_LOCKED, "idle output");
+    reg_expect(REG_RX_HEADER, (cfg.status << 16) | 32'(board.last_mfc), "idle output");
+    $display("%s: counters %p", cfg.name, counts);
+    end_pass();
+
+    // the model pairs its frames when the pass closes
+    check(board.model_compared >= cfg.frames - source.lock_frame, $sformatf(
+          "%s: %0d frames compared with the model", cfg.name, board.model_compared));
+  endtask
+
   // Debug: window counters of the design and the model after the pass of every block. The
   // input pauses once frame f's first codeword and one more word are in. The design has then
   // run the pass of block f-1, and the model, which decodes a frame once it is whole, that of
@@ -1390,6 +1415,7 @@ module bfec_tb;
       "rx-enable-gap": test_rx_disable(first, 0);
       "gaps-one-cycle", "gaps-edges", "gaps-edges-split": test_garbage_gaps(first);
       "ber-step": test_ber_step(first);
+      "erasure-places", "listed-errors": test_impairment_counters(first);
       "tx-reset": test_tx_reset(first);
       "x-start": begin
         known_check = 1;

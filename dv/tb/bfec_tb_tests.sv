@@ -195,6 +195,36 @@ package bfec_tb_tests_pkg;
         cfg.start_pos = 10 * LANES + 300;
       end
 
+      "erasure-places": begin
+        // Zero runs at every placement, a loss of exactly one input word and a slip with its
+        // slip-back inside one codeword. The runs over frames 5 and 8 cover part of their
+        // alignment words, one miss each, so lock holds.
+        cfg.seed = 126;
+        cfg.frames = 10;
+        cfg.quiet = 1500;
+        cfg.add(IMP_ERASURE, 3, cw_pos(100) + 40, 150, 1, "erasure inside codeword 100");
+        cfg.add(IMP_LOS, 4, 180 * WORD, WORD, 1, "loss of input word 180");
+        cfg.add(IMP_ERASURE, 4, cw_pos(401) + 200, 200, 1, "erasure over codewords 401 and 402");
+        cfg.add(IMP_ERASURE, 5, 40, 300, 1, "erasure from bit 40 of the alignment word");
+        cfg.add(IMP_SLIP, 6, cw_pos(300) + 60, 120, 1, "slip, slip-back inside codeword 300");
+        cfg.add(IMP_ERASURE, 7, cw_pos(1022) + 100, 2 * CW - 100 + 60, 1,
+                "erasure across frames 7 and 8");
+      end
+      "listed-errors": begin
+        // Saturated wrong signs on listed positions, once in the payload and once on three
+        // bits of the alignment word, and codeword 0 received weak with two alignment-word
+        // bits and one header zero bit flipped. The framer still hits both alignment words.
+        cfg.seed = 127;
+        cfg.frames = 10;
+        cfg.quiet = 1500;
+        imp = cfg.add_list(IMP_POSITIONS, 3, 333, 1, "three positions of codeword 333");
+        imp.offsets = '{5, 77, 230};
+        imp = cfg.add_list(IMP_POSITIONS, 5, 0, 1, "three alignment-word positions");
+        imp.offsets = '{3, 60, 100};
+        imp = cfg.add_list(IMP_WEAK_FLIP, 7, 0, 1, "weak codeword 0, bits 20 90 200");
+        imp.offsets = '{20, 90, 200};
+      end
+
       // DESIGN REVIEW
       "los-midframe": begin
         cfg.seed   = 131;
