@@ -199,6 +199,12 @@ Each case is a make target ``test-top-<case>``. The long throughput runs use ``T
    * - ``align-like``
      - the same payload every frame but for a frame number, with copies of the alignment word and its scrambled image for frame 0 at codeword 200; the stream starts ahead of the image
      - the framer refuses the image, which the zero bits of the header do not follow, and locks on the true word at frame 2; every frame from there on correct
+   * - ``erasure-places``
+     - 10 frames with recoverable impairments: zero runs inside codeword 100 of frame 3, over codewords 401 and 402 of frame 4, from bit 40 of frame 5's alignment word and from codeword 1022 of frame 7 into frame 8's alignment word, a loss of signal over exactly word 180 of frame 4, and a slip with its slip-back 120 LLRs later inside codeword 300 of frame 6
+     - every frame recovered, each impairment injected, and after 1,500 idle cycles every receive counter equal to the model's or to the AXI port, no counter discontinuity or transmit length error, some inner correction or staircase flip, ``RX_STATE`` locked and ``RX_HEADER`` holding the last frame's counter
+   * - ``listed-errors``
+     - 10 frames: wrong sign on line positions 5, 77 and 230 of codeword 333 of frame 3 and on alignment-word bits 3, 60 and 100 of frame 5, and codeword 0 of frame 7 received as a weak codeword with information bits 20, 90 and 200 flipped
+     - as ``erasure-places``
    * - ``los-midframe``
      - loss of signal from word 200 of frame 4 to word 72 of frame 6, loss over rows 508 to 511 of frame 10
      - lock held, no unflagged frame wrong, frames away from the loss correct
@@ -279,6 +285,11 @@ The gap cases that came before ``gaps-one-cycle`` keep the last word on the bus 
 
 - the framer pairs each valid word with the bus contents of the cycle before it instead of the last valid word (the model's framer changed so): ``gaps-one-cycle``, ``gaps-edges`` and ``gaps-edges-split`` fail, while ``gaps-random``, ``gap-invariance`` and ``duty-874`` pass,
 - ``i_llr_valid`` is taken as set in the first cycle after a receive reset (forced at the port): ``reset-gap`` and ``rx-enable-gap`` fail with the lock one frame late, while ``reset-one-cycle`` and ``rx-disable`` pass.
+
+``erasure-places`` and ``listed-errors`` were each run once against a copy of the model with one planted fault, and both failed on the counter comparison:
+
+- a zero LLR taken as a 1 by the channel hard decision of the inner decoder: ``erasure-places`` fails with ``CNT_INNER_CORR`` at 4 against 2,078 from the model,
+- a codeword that meets every check of the inner code marked reliable whatever its magnitudes: ``listed-errors`` fails with ``CNT_SC_FLIPS``, ``CNT_OUTER_CORR`` and ``CNT_VETO`` at 10, 0 and 0 against 7, 3 and 16. The outer code still corrects what the veto left in place, so the frames alone would not show this fault.
 
 The design-review findings are covered as follows: 1 by ``full-rate``, ``bp-full`` and ``bp-937``, 2 by ``los-midframe`` and ``outer-burst``, 3 by ``circulant-bursts``, 4 by ``align-like`` and ``tx-align-like``, 5 by ``pass-budget``, 6 by ``los-relock``, 7 by the latency check of ``full-rate``, 8 by ``tx-restart`` and ``tx-cut``, 11 by ``crossing-decodes`` and 12 by ``gap-invariance`` and the AWGN runs of ``counters``.
 
@@ -533,6 +544,8 @@ The last full run is the test step of ``.ci/run`` (``make -j8 test``) on an eigh
      - failed in this run, one word of the next frame counted in the closing window (below); passes since the fix
 
 The five gap cases added after that run (``gaps-one-cycle``, ``gaps-edges``, ``gaps-edges-split``, ``reset-gap``, ``rx-enable-gap``) passed on the design of commit ``48fc047`` in 48 to 119 s each, and ``counters``, ``gap-invariance``, ``gaps-random``, ``duty-874``, ``reset-one-cycle``, ``reset-midtraffic``, ``rx-disable`` and ``noise-free`` passed again with the changed testbench.
+
+``erasure-places`` and ``listed-errors`` were added later and passed in the simulator on the design of commit ``fc6e1c9`` in 155 and 162 s, run two at once beside other jobs. Each released 11 frames, none flagged, with the latency of 1,647 cycles of ``noise-free``.
 
 With ``make -k -j3 test-top-full-rate test-top-bp-full test-top-bp-937 TOP_LONG_FRAMES=110`` on the same design with the correction-count fix, ``full-rate`` released 108 frames, all correct, each with a latency of 1,647 cycles, ``bp-937`` released 108 frames with no loss, and ``bp-full`` released 101 frames and dropped 7 whole frames, the first at frame 16. Each took about 65 s.
 
