@@ -364,6 +364,8 @@ The covergroups of the testbench module are sampled as follows.
      - every APB transfer
      - read or write crossed with the access type (RO, RW, W1C, CLR, unmapped) and ``PSLVERR``, and wait states (0, 1)
 
+An impairment's placement comes from its first and last LLR, and the first rule that applies gives it: over an alignment word when the run starts in the first 128 LLRs of a frame, then across frames, across input words, across codewords, and otherwise inside a codeword. The kind bins are numbered in the order of the injector table above, ``kind[0]`` for the wrong-sign burst to ``kind[5]`` for the weak codeword. A position list and a weak codeword always span exactly one inner codeword, from its first LLR to its last.
+
 The window bench has one cover property, ``c_full_queue_in_flight``: a cycle in which a bank's queue holds four entries while the inputs of both earlier decisions for that bank are still in flight. ``pressure-random`` fails unless it is hit.
 
 Running
