@@ -158,6 +158,55 @@ The cover points of the test plan are the covergroups of the top-level testbench
 
 The list of missed bins at the end of the cover-point section of ``summary.txt`` names each one.
 
+Bins of the later cases
+^^^^^^^^^^^^^^^^^^^^^^^
+
+The cases ``erasure-places`` and ``listed-errors`` were added after that run to drive every impairment bin that can occur. They were measured alone, with ``make coverage-top COV_CASES="test-top-erasure-places test-top-listed-errors"`` at commit ``c4658f0``, and not yet in a whole run. Both passed under Verilator, and between them they hit the ten bins below. The release figures will come from the next whole run, which should then hit 88 of the 105 bins and miss only the 17 that cannot occur.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bin of ``cg_impairment``
+     - Case
+     - Impairment
+   * - ``kind[4]``, ``kind[4]`` with ``in_codeword``
+     - ``listed-errors``
+     - three positions of codeword 333
+   * - ``kind[4]`` with ``align_word``
+     - ``listed-errors``
+     - three bits of the alignment word
+   * - ``kind[5]`` with ``align_word``
+     - ``listed-errors``
+     - codeword 0 weak, with three information bits flipped
+   * - ``kind[1]`` with ``in_codeword``, ``codewords``, ``align_word`` and ``frames``
+     - ``erasure-places``
+     - four zero runs: inside codeword 100, over codewords 401 and 402, from bit 40 of the alignment word, from codeword 1022 into the next frame
+   * - ``kind[2]`` with ``in_codeword``
+     - ``erasure-places``
+     - slip and slip-back 120 LLRs apart inside codeword 300
+   * - ``kind[3]`` with ``codewords``
+     - ``erasure-places``
+     - loss of signal over exactly one input word, which holds four codewords
+
+Bins that cannot occur
+^^^^^^^^^^^^^^^^^^^^^^
+
+The 17 bins below stay missed in every run. We keep them in the covergroups, so that a change of the testbench or of the register rules that makes one of them possible shows up as a missed bin.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bins
+     - Reason
+   * - ``kind[4]`` and ``kind[5]`` with ``codewords``, ``words`` and ``frames`` (6)
+     - A position list and a weak codeword span exactly one inner codeword, from its first LLR to its last. An input word holds four whole codewords and a frame 1,024, so such a run never crosses a codeword, word or frame boundary.
+   * - ``kind[3]`` with ``in_codeword`` (1)
+     - A loss of signal covers whole input words, and one word already spans four codewords. A zero run shorter than a word is an erasure run, whose bin ``kind[1]`` with ``in_codeword`` is hit.
+   * - ``write_access_error``: a read with ``PSLVERR`` of a ``ro``, ``rw``, ``w1c`` or ``clr`` register, and a write with ``PSLVERR`` of a ``rw``, ``w1c`` or ``clr`` register (7)
+     - The register file refuses an access only when its address is unmapped or when it writes a read-only register (register specification, "Bus access"), so no other mapped access can complete with ``PSLVERR``.
+   * - ``write_access_error``: a read and a write of an unmapped address without ``PSLVERR``, and a write of a ``ro`` register without ``PSLVERR`` (3)
+     - For the same rule, each of these accesses must complete with ``PSLVERR``. The ``apb-access`` case checks that they do.
+
 Exclusions
 ----------
 
@@ -190,7 +239,7 @@ Not covered
 
 - The ``g_flops`` branch of ``bfec_ram_sp``, which no memory of the design selects, so Verilator builds no code for it.
 - The ``else`` arm of ``if (width[0])`` in the adder tree of ``bfec_ldpc_cnu`` (line 119). We have not examined whether a width of the design reaches it.
-- The missed cover bins listed under "Cover points".
+- The cover bins that cannot occur, listed under "Cover points".
 
 Run time
 --------
