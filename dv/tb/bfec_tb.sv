@@ -685,8 +685,8 @@ module bfec_tb;
     end_pass();
   endtask
 
-  // Noise-free runs with recoverable impairments. Every counter must equal the model's, and
-  // each impairment must have reached the input and left a correction.
+  // Noise-free runs with recoverable impairments. Every counter must equal the model's, each
+  // impairment must have reached the input, and the run must have made some correction.
   task automatic test_impairment_counters(tb_cfg first);
     logic [31:0] counts[CNT_COUNT];
     int unsigned corrections;
