@@ -61,6 +61,8 @@ The injector is a stage between the channel and the line driver. It holds a list
 
 The weak codeword is how we put isolated errors past the inner decoder. Flipping an information bit together with the two parity bits of its checks gives another codeword, so the inner decoder keeps the error, and magnitude 1 keeps every bit of the codeword unreliable whatever the threshold.
 
+The method follows the fault-injection chapters of two reports on fault-tolerant networks-on-chip, where a dedicated injection stage is placed on the data path between the traffic source and the unit under test and forces a group of consecutive bits for a programmed number of cycles: "Méthode de reconfiguration dynamique pour un réseau-sur-puce tolérant aux fautes" (École Polytechnique de Montréal, 2011), section 4.1 "Injection de fautes" and section 4.3.1 "Scénarios d'injection des fautes", and "Provimento de tolerância a faltas em redes-em-chip" (Universidade do Vale do Itajaí, 2010), section 2.3.3 "Estratégias para prover tolerância a faltas em redes-em-chip". Only the method is taken from them.
+
 Output sink
 ~~~~~~~~~~~
 
