@@ -65,10 +65,46 @@ Ports
      - out
      - 1152
      - encoded hard bits, lane ``l`` in bit ``l``
-   * - ``i_psel`` .. ``o_pslverr``
-     - 
-     - 
-     - APB4 slave, 12-bit address, 32-bit data
+   * - ``i_psel``
+     - in
+     - 1
+     - APB4 select
+   * - ``i_penable``
+     - in
+     - 1
+     - APB4 enable, high in the access phase
+   * - ``i_pwrite``
+     - in
+     - 1
+     - APB4 write, low for a read
+   * - ``i_paddr``
+     - in
+     - 12
+     - APB4 byte address
+   * - ``i_pwdata``
+     - in
+     - 32
+     - APB4 write data
+   * - ``i_pstrb``
+     - in
+     - 4
+     - APB4 write byte strobes
+   * - ``i_pprot``
+     - in
+     - 3
+     - APB4 protection type, accepted and ignored
+   * - ``o_pready``
+     - out
+     - 1
+     - APB4 ready
+   * - ``o_prdata``
+     - out
+     - 32
+     - APB4 read data
+   * - ``o_pslverr``
+     - out
+     - 1
+     - APB4 transfer error
    * - ``o_irq``
      - out
      - 1
