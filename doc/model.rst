@@ -67,7 +67,8 @@ The refusal rule is modelled as the note gives it:
 
 - the candidates of a decision are taken in decoder order (0 to 9), also at the half boundary, where the commit order used by the stale rule differs,
 - the running counts ``x`` and ``u`` include stale and refused candidates, and a bank takes at most three crossing targets per decision,
-- ``a(b)`` counts only the committing decodes of the previous decision, one input per own delta and one per distinct crossing target,
+- the room of bank ``b`` is what its queue has left when the decision's inputs merge, two cycles later: the ``n`` entries held now, each cycle losing its head at the end of the cycle, with the inputs of the two decisions still in flight (``a2`` from decision ``c-2``, then ``a1`` from ``c-1``) merged as new entries,
+- those inputs come from the committing decodes only, one per own delta and one per distinct crossing target,
 - the crossing targets of a bank enter its queue in the order of their first delta among all candidates of the decision, committing or not.
 
 The replay list is taken at cycle 190 of the pass, so it holds the stale codes decided before that cycle.
@@ -102,43 +103,50 @@ Checks
    * - ``test-model-perf-burst``
      - 24 frames at 5e-3 with a wrong-sign burst (32 to 631 LLRs) and an erasure run (100 to 999 LLRs) in every frame, no silent failure
 
-The ordered refusal case puts single errors into rows of ``B(6)`` so that the lane-1 decodes of set 6 in the first half of pass 6 send every crossing delta to bank 7 of set 7, which no decode reads before pass 7. The bits still wrong after pass 6 are therefore exactly those of the refused decodes. The expected outcome was worked out by hand from the room rule:
+The ordered refusal case puts single errors into rows of ``B(6)`` so that the lane-1 decodes of set 6 in the first half of pass 6 send every crossing delta to bank 7 of set 7, which no decode reads before pass 7. The own deltas go to other banks. The bits still wrong after pass 6 are therefore exactly those of the refused decodes. The expected outcome was worked out by hand from the room rule:
 
 .. list-table::
    :header-rows: 1
 
    * - Decision (``τ``)
      - Rows (column of the error)
-     - ``n(7)``
-     - ``a(7)``
-     - ``room(7)``
+     - ``n``
+     - ``a2``
+     - ``a1``
+     - Room
      - Refused
    * - 61
      - 200 (7), 201 (39), 202 (71), 203 (103), 204 (135)
      - 0
      - 0
+     - 0
      - 4
      - 203 and 204 (``x`` 4 and 5)
    * - 62
-     - 205 (167), 206 (199)
+     - 205 (167), 206 (199), 207 (295)
+     - 0
      - 0
      - 3
-     - 1
-     - 206 (``u`` 2)
+     - 2
+     - 207 (``u`` 3)
    * - 63
-     - 210 (231)
-     - 3
-     - 1
+     - 210 (231), 211 (327)
      - 0
-     - 210
+     - 3
+     - 2
+     - 1
+     - 211 (``u`` 2)
    * - 64
-     - 215 (263)
+     - 215 (263), 216 (359)
      - 3
-     - 0
+     - 2
      - 1
-     - none
+     - 1
+     - 216 (``u`` 2)
 
-Pass 6 must therefore make 5 flips and 4 refusals, with no stale decode, and the run must end with all nine errors corrected and no further refusal. We checked that the case fails with the earlier window model (unordered rule, two crossing targets, room reserved for every candidate of the previous decision), and with the current one changed to allow two crossing targets or to count the crossing targets of every candidate in ``a(b)``.
+Pass 6 must therefore make 7 flips and 5 refusals, with no stale decode and no queue overflow, and exactly the five refused rows must still be wrong after it. Two of the refusals (rows 203 and 204) come with the queues of the banks they touch empty, and none is of the retiring set. Pass 7 decodes the refused rows again in its first half, where rooms of 4, 3, 3 and 3 take them all, so the run must end with all twelve errors corrected and no further refusal. With the refusal rule off, all twelve commit in pass 6, nine of them would have been refused, bank 7 holds more than four entries and no delta is lost.
+
+An earlier form of this case, with nine errors, was checked to fail with the window model before it (unordered rule, two crossing targets, room reserved for every candidate of the previous decision), and with the model of that time changed to allow two crossing targets or to count the crossing targets of every candidate in the room. The current form has not been run against those variants.
 
 ``test-model-galois`` installs the Python packages pinned in ``dv/model/requirements.txt`` into a virtual environment under ``build/model``. Each half took 29 to 36 s here on a shared 8-core machine, most of it in the package's own compilation and its decoders, which take about 0.1 s per staircase pattern and 0.7 s per outer pattern. That cost sets the number of patterns (100 correctable and 60 beyond t for the staircase code, 10 and 3 for the outer code), while the self-test covers the decoders more widely.
 
