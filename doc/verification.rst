@@ -148,8 +148,11 @@ Each case is a make target ``test-top-<case>``. The long throughput runs use ``T
    * - ``noise-free``
      - 12 frames
      - every frame from lock on out once, in order, correct and unflagged
-   * - ``awgn-1e3``, ``awgn-5e3``
-     - 10 frames, AWGN at pre-FEC BER 1e-3 and 5e-3
+   * - ``awgn-1e3``
+     - 10 frames, AWGN at pre-FEC BER 1e-3
+     - every frame correct and unflagged
+   * - ``awgn-5e3``
+     - 10 frames, AWGN at pre-FEC BER 5e-3
      - every frame correct and unflagged
    * - ``awgn-1e2``
      - 10 frames, AWGN at 1e-2
@@ -296,7 +299,7 @@ The design-review findings are covered as follows: 1 by ``full-rate``, ``bp-full
 Window cases
 ------------
 
-The window bench (``dv/units/window``, described in the staircase window note) also runs the cases below, which reset the window alone and cover the review of its queue input stage. Their expected drains and event counts come from the model's window (``bfec_window_push`` with the exact pass schedule), reached over DPI through ``dv/units/window/tb_window.c``. Every drained block is compared with the model's bit for bit, with its row-code syndromes and ``chk_skip``, and the event totals are compared at the end. Where a case also names outcomes per decode, those follow from the rules of the window note and are checked against the design through the commit stage's candidate bits.
+The window bench (``dv/units/window``, described in the staircase window note) also runs the cases below, which reset the window alone and cover the review of its queue input stage. Each is a make target ``test-window-<case>``. Their expected drains and event counts come from the model's window (``bfec_window_push`` with the exact pass schedule), reached over DPI through ``dv/units/window/tb_window.c``. Every drained block is compared with the model's bit for bit, with its row-code syndromes and ``chk_skip``, and the event totals are compared at the end. Where a case also names outcomes per decode, those follow from the rules of the window note and are checked against the design through the commit stage's candidate bits.
 
 A reset case cuts the stream with ``i_rst_n`` low for exactly one cycle, in place of a row pair of the block that is arriving. In that cycle every input port carries a transfer (a block start, a done, an end of stream, two row syndromes, a tile row and a column group, all with random contents), and none of them may be taken. The cycle after it must show ``o_drain_valid`` low and every event port at zero. The blocks that left the window before the reset, and the rows of a block cut in mid-drain, are compared with a model run over the blocks before the cut. The event totals up to the start of the pass that the reset cuts are compared with the same run. Everything after the reset is compared with a second model run started fresh on the new stream. A case fails when the reset cycle does not hold the state it is meant to hit, which the bench reads from the assertion module bound into the window. These cases start from a random state of every flop of the window.
 
@@ -338,6 +341,268 @@ Some effects of a reset are not checked by these cases:
 - A row syndrome held in a bank's one-entry register at the reset. In ``reset-newblock`` a leaked row would land in the slot of the new stream's first block, whose set is never decoded. The drained row-code syndromes of that block are compared with the model, but they show the leak only if the store adds a later row write to the entry rather than replacing it.
 
 Every window case also runs the bench assertion ``a_room_left``. With ``n`` entries in a bank's queue, ``a2`` inputs in its input stage and ``a1`` inputs being formed in a cycle, it requires ``dec(dec(dec(n) + a2) + a1) < 4``, so every decision has room for at least one input.
+
+Unit benches
+------------
+
+Every unit has its own bench under ``dv/units``, and each case is a make target ``test-<unit>-<case>`` in ``make test``. The unit notes describe how each bench builds its stimulus and its expected values. The tables below give what each case drives and what it requires.
+
+.. list-table:: Framer (``dv/units/framer``, against its own reference framer in C)
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Target
+     - Drives and checks
+   * - ``test-framer-lock``
+     - 12 runs at offsets 0, 1, 127, 600, 1024, 1025, 1100, 1151 and four random ones, clean or at 1e-2, with and without gaps, reset between runs, random initial state. Lock at the pair the rules give and every released word equal to the reference
+   * - ``test-framer-hold``
+     - 1,004 frames at pre-FEC BER 5e-2 with short gaps. One lock held to the end with no miss
+   * - ``test-framer-inverted``
+     - a whole stream inverted. Lock in the inverted polarity, every word negated back, no slip
+   * - ``test-framer-slip``
+     - slips held, undone, inside a frame and on a frame boundary, and 48 against 49 failing checks. Slip counts as the rules give, 48 a miss and 49 a slip
+   * - ``test-framer-burst``
+     - wrong-sign bursts over alignment words and over codeword 0. No slip, lock held or lost at the miss the rules give
+   * - ``test-framer-los``
+     - four, six and three frames of zero LLRs. Loss at the fourth missing word and relock, lock held through the short loss
+   * - ``test-framer-fake``
+     - copies of the alignment word and its inverse in the payload. Lock on the true word within three frames, held with no miss
+   * - ``test-framer-limits``
+     - every boundary of ``fr_thresh``, ``n_lock``, ``n_loss`` and of the zero bits of the header (22 taken, 23 refused)
+   * - ``test-framer-random``
+     - 16 runs of random settings, error rates, gaps and impairments, random initial state. The design equal to the reference in every slot
+
+.. list-table:: Inner decoder (``dv/units/ldpc``, bit-exact against ``bfec_ldpc_decode``, with gap segments and a reset in mid-traffic)
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Target
+     - Drives and checks
+   * - ``test-ldpc-pkg``
+     - the check matrix built from ``bfec_ldpc_pkg`` alone: layers, girth 8, rank 32, 2,000 encodings, and at least 8 unsatisfied checks for every run of 10 or more inverted positions
+   * - ``test-ldpc-random``
+     - 4,000 words of uniform LLRs from a random initial state
+   * - ``test-ldpc-awgn``
+     - 4,000 words of encoded data with Gaussian noise
+   * - ``test-ldpc-sat``
+     - 4,000 words of saturated LLRs: codewords, wrong-sign runs, inverted codewords and random signs
+   * - ``test-ldpc-zero``
+     - 500 all-zero words
+   * - ``test-ldpc-reduced``
+     - the AWGN case on the build of one codeword a cycle that layout takes, 2,000 words
+
+.. list-table:: Handoff (``dv/units/handoff``, every output in its exact cycle against values computed from the interface specification)
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Target
+     - Drives and checks
+   * - ``test-handoff-full``
+     - full input rate, two streams with different thresholds
+   * - ``test-handoff-gaps``
+     - idle cycles, the shortest decoder latency, random thresholds and burst lengths
+   * - ``test-handoff-burst``
+     - saturated runs that meet at word, frame and stream edges around ``n_burst``, count tests at word edges, and the extreme settings of ``rel_thresh`` and ``n_burst``
+   * - ``test-handoff-start``
+     - stream-start fields with 0 to 4 mismatches and inverted runs over a zero field
+   * - ``test-handoff-reset``
+     - a reset in mid-frame with words in flight, a new stream in the first cycle after it, random initial state
+
+.. list-table:: Staircase window (``dv/units/window``), cases not listed under `Window cases`_
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Target
+     - Drives and checks
+   * - ``test-window-clean``
+     - eight noise-free blocks. No flip
+   * - ``test-window-correct``
+     - 300 random errors per block. Every drained block equal to the transmitted one
+   * - ``test-window-fullrate``
+     - twelve blocks back to back. No idle cycle between drained blocks
+   * - ``test-window-stall``
+     - a 4 x 4 square of errors among reliable bits. The square stays and nothing else is flipped
+   * - ``test-window-veto``
+     - 40 reliable errors. Never corrected, and at least one veto counted
+   * - ``test-window-burst``
+     - one wrong row of ``B(4)``. 512 flips and no refusal
+   * - ``test-window-shared``
+     - ``(4, 511)`` and ``(3, 0)`` decided in one cycle, and an in-flight pair. Eight flips and at least two stale decodes
+   * - ``test-window-staged``
+     - ``(3, 25)`` read while the crossing delta of ``(4, 420)`` waits in the queue's input stage. Four flips and at least one stale decode
+   * - ``test-window-queuefull``
+     - row code ``(4, 167)`` meeting a queue of four entries. Refused in pass 4 and committed in pass 5, as worked out by hand
+   * - ``test-window-tiles``
+     - tile ``(0, 31)`` of ``B(3)`` written by stripe 31 of set 4 and stripe 0 of set 3. Two tile writes and 11 flips
+   * - ``test-window-storm``
+     - every decision of pass 6 from τ = 120 to 160 forced stale. At least 410 stale decodes, and the unreplayed count equal to the forced codes of the retiring set in the stripes after the six replayed ones
+   * - ``test-window-streams``
+     - two streams with absent passes between them and a start flag in the third block of the second. Every block drained once, in order
+   * - ``test-window-gaps``
+     - the same stream without and with 30% input gaps. Identical event totals
+   * - ``test-window-reset``
+     - a reset right after the last done of six blocks, then a new stream of six, random initial state
+   * - ``test-window-pressure``
+     - row codes of set 4 whose crossing deltas all go to bank 7 of set 5. Every decode commits or is refused as worked out by hand
+   * - ``test-window-dqprops``
+     - the proof harness of the delta queue in the simulator, 20,000 cycles of random deltas
+
+Every window case also requires every pass to end within 250 cycles and runs the concurrent assertions of the commit stages and queues.
+
+.. list-table:: Component and outer decoders (``dv/units/bch``, ``dv/units/outer``, against the model's decoders, every output in the cycle it is due)
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Target
+     - Drives and checks
+   * - ``test-bch-correctable``
+     - no error, every single error, parity pairs and triples and random patterns of 1 to 3 errors, back to back
+   * - ``test-bch-beyond``
+     - 6,000 patterns of 4 to 6 errors. Both failures and miscorrections occur
+   * - ``test-bch-random``
+     - random syndromes and syndromes built to reach each failure branch
+   * - ``test-bch-flow``
+     - 0 to 5 errors with valid gaps, resets in mid-traffic and a random initial state
+   * - ``test-outer-correctable``
+     - 12 blocks with 0 to 4 errors per codeword, in the parity, the header and the first row pair among others
+   * - ``test-outer-beyond``
+     - 40 blocks with 5 to 8 errors per codeword. Both failures and miscorrections occur
+   * - ``test-outer-dense``
+     - 16 blocks, most codewords with about half their bits flipped
+   * - ``test-outer-flow``
+     - 12 blocks with valid gaps, resets in mid-block and a random initial state
+
+.. list-table:: Output stage (``dv/units/out``, every beat and drop decision against its own scoreboard and the model)
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Target
+     - Drives and checks
+   * - ``test-out-basic``
+     - 11 frames at full rate. No flag
+   * - ``test-out-errors``
+     - left-over errors, failed codewords, wrong corrections, a damaged counter, a counter jump, a wrong alignment word. Flags as the rules give
+   * - ``test-out-first``
+     - stream starts with two, three and four corrections in one codeword. The first-frame flag rule
+   * - ``test-out-drop``
+     - ``tready`` high 35% of cycles. Drops are whole frames
+   * - ``test-out-boundary``
+     - frames that start with exactly 273 or 274 beats held. The first kind accepted and the second dropped
+   * - ``test-out-backpressure``
+     - 100% input, ``tready`` low one cycle in eight. Drops whole and counted
+   * - ``test-out-sustain``
+     - 93% input, ``tready`` low one cycle in eight. No drop
+   * - ``test-out-fullrate``
+     - 120 frames at full rate. No drop
+   * - ``test-out-random``
+     - random latency, ``tready``, gaps, errors, failures, jumps and stream starts
+   * - ``test-out-rxen``
+     - receive path disabled in mid-packet, between packets and with a tlast beat held. One closing beat where one is due
+   * - ``test-out-reset``
+     - a reset in mid-packet, a row pair in the first cycle after it, random initial state
+
+.. list-table:: Register file (``dv/units/regs``, against a cycle reference model in the bench)
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Target
+     - Drives and checks
+   * - ``test-regs-reset``
+     - every reset value from the first cycle after reset, resets in mid-traffic and in a setup phase, one wait state for a master held in its access phase through reset
+   * - ``test-regs-access``
+     - every field bit written to one and to zero, back-to-back writes and reads
+   * - ``test-regs-errors``
+     - every word address and some unaligned ones. ``PSLVERR``, zero data and no effect where the map says so
+   * - ``test-regs-counters``
+     - multi-bit counts, clears around the setup and access phases, saturation held under events, every counter at its full per-cycle count
+   * - ``test-regs-irq``
+     - sources while disabled and enabled, write-one-to-clear with byte strobes, a clear in the cycle its source fires again, random sources and enables
+   * - ``test-regs-ber``
+     - a window of K = 2 worked by hand, windows under random traffic, a restart in the cycle a frame lands, a window of 2^15 frames, the window count wrap and the saturating total
+   * - ``test-regs-random``
+     - 50,000 random transfers with random events, counter preloads and resets
+   * - ``test-regs-header``
+     - no simulation. The header, the RTL package and the register tables of the register notes equal what the generator makes from the table, and the header agrees with the tables
+
+.. list-table:: Transmit path (``dv/units/tx``, every line word bit for bit against ``bfec_tx_frame``)
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Target
+     - Drives and checks
+   * - ``test-tx-full``
+     - continuous payload and line. A line word every cycle, the first within 10 cycles of the first beat
+   * - ``test-tx-gaps``
+     - idle payload cycles
+   * - ``test-tx-ready``
+     - line ready low 40% then 90% of cycles, the status changing every cycle
+   * - ``test-tx-random``
+     - idle payload cycles, line stalls and a changing status
+   * - ``test-tx-length``
+     - short and long packets, partial ``tkeep``. Padding, cutting and the length events
+   * - ``test-tx-txen``
+     - ``i_tx_en`` low with the line idle, with a frame in the path and for one cycle in mid-packet
+   * - ``test-tx-reset``
+     - resets of 3 cycles and 1 cycle in mid-frame, random initial state. No handshake in reset and the first beat taken in the third cycle after it
+   * - ``test-tx-cut``
+     - 129 cuts of ``i_tx_en`` at line words and payload beats with the line ready forced around each. Abandoned frames never resumed and a new stream opened after each
+
+Model tests
+-----------
+
+The reference model has its own tests, described in the model notes (section "Checks"). They run no simulator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Target
+     - Checks
+   * - ``test-model-selftest``
+     - polynomials, round trips of all three codes, the inner code's structure and runs, the alignment word, whole frames and the channel
+   * - ``test-model-rx``
+     - the frame-level receiver on clean and AWGN streams, slips, bursts over whole codewords and a loss of signal with relock
+   * - ``test-model-window``
+     - the window alone in both schedules: store consistency, the shared bit, the veto and the ordered refusal case
+   * - ``test-model-burst``
+     - the burst rule: the AWGN share marked, and every burst of 1 to 600 saturated LLRs at every start in a codeword
+   * - ``test-model-galois-staircase``
+     - the staircase code rebuilt by an independent package from the field polynomial, and random patterns decoded alike
+   * - ``test-model-galois-outer``
+     - the same for the outer code
+   * - ``test-model-perf-short``
+     - 24 frames at pre-FEC BER 1e-2 through both chains with no output error
+   * - ``test-model-perf-burst``
+     - 24 frames at 5e-3 with a burst and an erasure run in every frame, no silent failure
+
+``make test-model-galois`` runs both halves.
+
+Proofs
+------
+
+``make formal`` runs the proofs below. They are not part of ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Target
+     - Proves
+   * - ``formal-framer-small``
+     - the lock state machine's properties (release only in LOCK, lock and loss hysteresis, the miss count, offset, polarity and slip event) unbounded by PDR, at a frame of four words
+   * - ``formal-framer-full``
+     - the same at full size (256 words, 11-bit offset)
+   * - ``formal-window``
+     - the lost-update freedom of a delta queue, unbounded by k-induction of depth 12, and the commit stages with the tracker and the queues at a small size, bounded at 8 cycles from reset
+
+``make formal-framer`` runs both framer proofs. The framer note and the staircase window note give the properties.
+
+Other runs
+----------
+
+- ``make mutants`` applies the one-line faults of ``dv/mutants/mutants.tsv`` to a copy of the design for the enabled units and requires the test named in each row to fail.
+- ``make coverage`` and ``make coverage-<unit>`` run the unit and top-level cases under Verilator for line and branch coverage, as the coverage notes describe.
+- ``make perf`` and ``make perf-refusals`` run the performance sweeps of the model notes.
 
 Cover points
 ------------
@@ -560,18 +825,91 @@ Failures
 Gate-level checks
 -----------------
 
-Netlists run in the simulator on the platform's cell models, without timing and from unknown flops and RAM words. The checks and their results are in the implementation notes (section "Gate-level simulation"):
+Netlists run in the simulator on the platform's cell models, without timing and from unknown flops and RAM words. There are three checks, and their results are in the implementation notes (section "Gate-level simulation"):
 
-- the reset check, with every control output known in each of 16 cycles after a reset of four cycles from unknown state and after a one-cycle reset that follows unknown inputs, on every unit, on the linked top and on each window part that has control outputs, synthesized and routed (``make gls-reset-<unit>``, ``make gls-reset-<module>``, ``make gls-reset-bfec_top``, ``make gls-reset-routed-<unit>``, ``make gls-reset-routed-<module>``),
-- for the check-node unit and layer stage of the inner decoder, which have no reset, every output known once the first word from unknown state has passed every stage (``make gls-reset-<module>``),
-- the noise-free case of this testbench with ``+known_check``, on the linked netlist (``make gls-top-noise-free``) and with the netlist of one unit or window part in the RTL top (``make gls-unit-noise-free-<unit>``).
+- The reset check requires every control output to be known in each of 16 cycles after a reset of four cycles from unknown state, and again after a one-cycle reset that follows unknown inputs.
+- The check-node unit and the layer stage of the inner decoder have no reset. Their check requires every output to be known once the first word from unknown state has passed every stage.
+- The noise-free case of this testbench runs with ``+known_check`` over 6 frames, on the whole linked netlist or with one block's netlist in place of its RTL.
+
+A ``gls-reset-<block>`` target takes the synthesized netlist, and ``gls-reset-routed-<block>`` the routed one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 50 26
+
+   * - Netlist
+     - Targets
+     - Checks
+   * - whole linked top
+     - ``gls-top-noise-free``
+     - noise-free case
+   * - ``bfec_top``
+     - ``gls-reset-bfec_top`` (linked top), ``gls-unit-noise-free-bfec_top`` (the top's own netlist, units in RTL)
+     - reset check, noise-free case
+   * - ``bfec_framer``
+     - ``gls-reset-bfec_framer``, ``gls-reset-routed-bfec_framer``, ``gls-unit-noise-free-bfec_framer``
+     - reset check, noise-free case
+   * - ``bfec_ldpc_dec``
+     - ``gls-reset-bfec_ldpc_dec``, ``gls-reset-routed-bfec_ldpc_dec``, ``gls-unit-noise-free-bfec_ldpc_dec``
+     - reset check, noise-free case
+   * - ``bfec_handoff``
+     - ``gls-reset-bfec_handoff``, ``gls-reset-routed-bfec_handoff``, ``gls-unit-noise-free-bfec_handoff``
+     - reset check, noise-free case
+   * - ``bfec_sc_window``
+     - ``gls-reset-bfec_sc_window``, ``gls-reset-routed-bfec_sc_window``, ``gls-unit-noise-free-bfec_sc_window``
+     - reset check, noise-free case
+   * - ``bfec_outer_dec``
+     - ``gls-reset-bfec_outer_dec``, ``gls-reset-routed-bfec_outer_dec``, ``gls-unit-noise-free-bfec_outer_dec``
+     - reset check, noise-free case
+   * - ``bfec_rx_out``
+     - ``gls-reset-bfec_rx_out``, ``gls-reset-routed-bfec_rx_out``, ``gls-unit-noise-free-bfec_rx_out``
+     - reset check, noise-free case
+   * - ``bfec_regs``
+     - ``gls-reset-bfec_regs``, ``gls-reset-routed-bfec_regs``, ``gls-unit-noise-free-bfec_regs``
+     - reset check, noise-free case
+   * - ``bfec_tx``
+     - ``gls-reset-bfec_tx``, ``gls-reset-routed-bfec_tx``, ``gls-unit-noise-free-bfec_tx``
+     - reset check, noise-free case
+   * - ``bfec_bch_dec``
+     - ``gls-reset-bfec_bch_dec``, ``gls-reset-routed-bfec_bch_dec``, ``gls-unit-noise-free-bfec_bch_dec``
+     - reset check, noise-free case
+   * - ``bfec_sc_win_sched``
+     - ``gls-reset-bfec_sc_win_sched``, ``gls-reset-routed-bfec_sc_win_sched``, ``gls-unit-noise-free-bfec_sc_win_sched``
+     - reset check, noise-free case
+   * - ``bfec_sc_win_syn``
+     - ``gls-reset-bfec_sc_win_syn``, ``gls-reset-routed-bfec_sc_win_syn``, ``gls-unit-noise-free-bfec_sc_win_syn``
+     - reset check, noise-free case
+   * - ``bfec_sc_win_rec``
+     - ``gls-reset-bfec_sc_win_rec``, ``gls-reset-routed-bfec_sc_win_rec``, ``gls-unit-noise-free-bfec_sc_win_rec``
+     - reset check, noise-free case
+   * - ``bfec_sc_win_commit``
+     - ``gls-reset-bfec_sc_win_commit``, ``gls-reset-routed-bfec_sc_win_commit``, ``gls-unit-noise-free-bfec_sc_win_commit``
+     - reset check, noise-free case
+   * - ``bfec_sc_win_track``
+     - ``gls-reset-bfec_sc_win_track``, ``gls-reset-routed-bfec_sc_win_track``, ``gls-unit-noise-free-bfec_sc_win_track``
+     - reset check, noise-free case
+   * - ``bfec_sc_win_dq``
+     - ``gls-reset-bfec_sc_win_dq``, ``gls-reset-routed-bfec_sc_win_dq``, ``gls-unit-noise-free-bfec_sc_win_dq``
+     - reset check, noise-free case
+   * - ``bfec_sc_win_drain``
+     - ``gls-reset-bfec_sc_win_drain``, ``gls-reset-routed-bfec_sc_win_drain``, ``gls-unit-noise-free-bfec_sc_win_drain``
+     - reset check, noise-free case
+   * - ``bfec_sc_win_mem``
+     - ``gls-unit-noise-free-bfec_sc_win_mem``
+     - noise-free case (no control output, so no reset check)
+   * - ``bfec_ldpc_cnu``
+     - ``gls-reset-bfec_ldpc_cnu``, ``gls-reset-routed-bfec_ldpc_cnu``
+     - known outputs after the first word (no reset)
+   * - ``bfec_ldpc_layer``
+     - ``gls-reset-bfec_ldpc_layer``, ``gls-reset-routed-bfec_ldpc_layer``
+     - known outputs after the first word (no reset)
 
 They need the netlists of a synthesis run or a layout, so ``make test`` does not run them.
 
 Not checked yet
 ---------------
 
-- A counter reaching 0xFFFFFFFF, ``IRQ_STATUS.SATURATED``, and the simultaneous requests of the register specification that need an event in an exact cycle (a counter cleared in the cycle it counts, a ``BER_CFG`` write at the end of a window). The testbench does not see the internal event timing that these need.
+- A counter reaching 0xFFFFFFFF, ``IRQ_STATUS.SATURATED``, and the simultaneous requests of the register specification that need an event in an exact cycle (a counter cleared in the cycle it counts, a ``BER_CFG`` write at the end of a window), at the top level. The testbench does not see the internal event timing that these need. The register bench drives saturation, clears next to an event and ``BER_CFG`` restarts on the register file alone (``test-regs-counters``, ``test-regs-irq``, ``test-regs-ber``).
 - ``OVERLOAD``, ``MFC_JUMP`` and ``CHK_FAIL`` as interrupts, and transmit packets with ``i_tx_tkeep`` bytes low or whose status byte changes between packets.
 - The receiver's view of a line frame cut short by ``TX_EN`` or by a reset.
 - ``RX_EN`` cleared between output packets, where no closing beat is due.
