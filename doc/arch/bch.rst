@@ -53,7 +53,7 @@ Ports
    * - ``pos[0..2]``
      - positions 0..1023 in ascending order, first ``count`` entries valid, the others zero
 
-``o_loc`` is zero while ``o_valid`` is low.
+``o_loc`` is zero from reset until the first result and then holds the last result while ``o_valid`` is low.
 
 Algorithm
 ~~~~~~~~~

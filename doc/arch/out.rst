@@ -38,10 +38,14 @@ Ports
      - Dir
      - Type
      - Meaning
-   * - ``i_rst_n``
+   * - ``i_clk``, ``i_rst_n``
+     - in
+     - 1, 1
+     - clock and global synchronous reset, active low
+   * - ``i_ram_en``
      - in
      - 1
-     - global synchronous reset, active low
+     - macro accesses allowed. It must be known from the first clock edge, because the registered reset is not (``bfec_top`` drives it from ``i_rst_n``)
    * - ``i_rx_en``
      - in
      - 1
