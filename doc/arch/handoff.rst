@@ -132,7 +132,7 @@ Let ``N`` be the cycle in which a release is seen on the inputs, ``E`` the cycle
      - ``E+19``
    * - ``o_ev_inner_corr``
      - every word
-     - ``A+3``
+     - ``A+4``
 
 Each bit of ``o_blk_start`` and ``o_blk_done`` is a separate flop with the same value, one for each load group of the window (see the window's reset and block strobes). The copies carry ``keep`` so that synthesis does not merge them.
 
@@ -165,7 +165,7 @@ The run marks are formed from the word that enters the inner decoder (``i_llr_va
 - Stage 1 registers, for each codeword and each length ``k`` from 1 to 15, whether it holds a run of ``k`` saturated LLRs, and whether it starts and ends with one. Each run of ``k`` is an AND of a run of the largest power of two below ``k`` and of the rest, four levels deep.
 - Stage 2 picks the run flag of length ``R``, turns the start and end codes into lengths, joins the runs at the three boundaries inside the word, and joins the start of codeword 0 with the end run of the previous word's codeword 3, kept in a register that the reset clears. It pushes one entry of seven bits into the burst queue: the marks of the four codewords, the ``join`` bit of the boundary with the previous word, and whether codeword 0 starts and codeword 3 ends with a saturated LLR.
 
-The burst queue holds 32 entries, and every word from the decoder pops the oldest. The decoder keeps the order of its words and drops them only under the reset that also empties the queue, so the head entry always belongs to the arriving word, whatever the decoder's latency. At the decoder latency of 19 cycles the queue holds at most 18 entries, and it allows a latency of up to 33. An assertion checks that a word never arrives on an empty queue and that the queue never overflows.
+The burst queue holds 32 entries, and every word from the decoder pops the oldest. The decoder keeps the order of its words and drops them only under the reset that also empties the queue, so the head entry always belongs to the arriving word, whatever the decoder's latency. At the inner decoder's latency of 25 cycles the queue holds at most 24 entries, and it allows a latency of up to 33. An assertion checks that a word never arrives on an empty queue and that the queue never overflows.
 
 At release, codeword 0 takes the held ``join`` bit, or its start flag when the word opens a stream. Codeword 3 takes the ``join`` bit of the arriving word, or its own end flag when the release comes from ``i_eos``. The count test uses the same neighbour structure, with ``unsat >= 20`` formed on arrival.
 
