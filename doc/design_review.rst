@@ -126,7 +126,7 @@ The change that split the inner decoder's minimum tree over two register stages 
      - A valid gap between two words must not move a message, tag or hard decision against its codeword.
      - none
      - Every delay line loads on the same stage enables as the datapath.
-     - the gap segments of every ``test-ldpc-*`` bench case, ``test-top-gap-invariance``
+     - the gap segments of ``test-ldpc-random``, ``test-ldpc-awgn``, ``test-ldpc-sat``, ``test-ldpc-zero`` and ``test-ldpc-reduced``, ``test-top-gap-invariance``
    * - L3
      - The split tree must keep the lowest slot as ``idx`` on a tie and treat the leaf ``min2`` of 31 as no value.
      - none
