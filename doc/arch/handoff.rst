@@ -46,7 +46,7 @@ Ports
      - the frame-aligned word as it enters the inner decoder, for the burst rule
    * - ``i_valid``, ``i_tag``, ``i_cw``
      - in
-     - ``word_tag_t``, 4 x ``ldpc_cw_t``
+     - 1, ``word_tag_t``, 4 x ``ldpc_cw_t``
      - one decoded word, codeword ``w`` is row ``2t + w/2``, columns ``256(w%2)`` up
    * - ``i_eos``
      - in
@@ -66,15 +66,15 @@ Ports
      - the last block of the stream is delivered, column transfer included
    * - ``o_tile_valid``, ``o_tile``
      - out
-     - ``tile_wr_t``
+     - 1, ``tile_wr_t``
      - one plane of one tile row, already in bank order
    * - ``o_rsyn_valid``, ``o_rsyn``
      - out
-     - 2 x ``row_syn_t``
+     - 2, 2 x ``row_syn_t``
      - syndromes of rows ``2t`` (lane 0) and ``2t+1`` (lane 1), positions 512..1023
    * - ``o_csyn_valid``, ``o_csyn``
      - out
-     - ``col_syn_t``
+     - 1, ``col_syn_t``
      - 32 column syndromes, codes ``32g`` to ``32g+31``, positions 0..511
    * - ``o_ev_inner_corr``
      - out
