@@ -271,7 +271,7 @@ No delta queue went past four entries and no stale decode fell outside a second 
 
 ``make perf-refusals`` runs ``build/model/bfec_refusals``, which sends the same AWGN frames through two receivers, one with the refusal rule and one without, and compares their outputs frame by frame. Its figures are in the staircase window note, section "Refusal".
 
-``bfec_perf`` takes the points as pre-FEC BERs, or as Es/N0 in dB with ``-e``. Other options set the frame count (``-n``), processes (``-j``), seed (``-s``), quantizer scale (``-q``), ``rel_thresh`` (``-r``), the idealized window (``-I``), the impairments (``-i``), fixed-point only (``-F``), and the limits that make it exit non-zero (``-c`` silent failures, ``-t`` post-FEC BER).
+``bfec_perf`` takes the points as pre-FEC BERs, or as Es/N0 in dB with ``-e``. Other options set the frame count (``-n``), processes (``-j``), seed (``-s``), quantizer scale (``-q``), ``rel_thresh`` (``-r``), the idealized window (``-I``), the impairments (``-i``), fixed-point only (``-F``), the limits that make it exit non-zero (``-c`` silent failures, ``-t`` post-FEC BER), and a closing ``TEST PASSED`` or ``TEST FAILED`` line for the test runner (``-P``).
 
 What is not modelled
 --------------------
