@@ -67,7 +67,7 @@ The refusal rule is modelled as the note gives it:
 
 - the candidates of a decision are taken in decoder order (0 to 9), also at the half boundary, where the commit order used by the stale rule differs,
 - the running counts ``x`` and ``u`` include stale and refused candidates, and a bank takes at most three crossing targets per decision,
-- the room of bank ``b`` is what its queue has left when the decision's inputs merge, two cycles later: the ``n`` entries held now, each cycle losing its head at the end of the cycle, with the inputs of the two decisions still in flight (``a2`` from decision ``c-2``, then ``a1`` from ``c-1``) merged as new entries,
+- the room of bank ``b`` is what its queue has left when the decision's inputs merge two cycles later, counting the ``n`` entries held now, less one head at the end of each cycle, with the inputs of the two decisions still in flight (``a2`` from decision ``c-2``, then ``a1`` from ``c-1``) merged as new entries,
 - those inputs come from the committing decodes only, one per own delta and one per distinct crossing target,
 - the crossing targets of a bank enter its queue in the order of their first delta among all candidates of the decision, committing or not.
 
