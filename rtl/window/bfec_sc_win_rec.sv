@@ -99,12 +99,10 @@ module bfec_sc_win_rec
 
   // DECODER RESULTS INTO THE RING
   logic [K_W-1:0] k_loc;
-  logic [K_W-1:0] k_feed;
   logic [K_W-1:0] k_commit;
   logic loc_window;
 
   assign k_loc = K_W'(i_tau - TAU_W'(LAT_LOC)) * K_W'(LANE_CODES);
-  assign k_feed = K_W'(i_tau - TAU_W'(LAT_FEED)) * K_W'(LANE_CODES);
   assign k_commit = K_W'(i_tau - TAU_W'(LAT_COMMIT)) * K_W'(LANE_CODES);
   assign loc_window = i_busy && i_tau >= TAU_W'(LAT_LOC);
 
@@ -112,6 +110,7 @@ module bfec_sc_win_rec
   // Code y of the stripe owns row y of its row tiles and column y of its column tiles, so
   // each position picks one bit out of 512 after a bank offset of s.
   logic [DEC_LANES-1:0][STRIPE_CODES-1:0] look_vetoed;
+  logic [DEC_LANES-1:0][STRIPE_CODES-1:0] look_cand;
 
   always_comb begin
     look_vetoed = '0;
@@ -137,6 +136,8 @@ module bfec_sc_win_rec
           if (2'(i) < loc.count && rel) look_vetoed[l][y] = 1'b1;
         end
         if (!ring_r[l][look_idx][y].valid || loc.fail) look_vetoed[l][y] = 1'b0;
+        look_cand[l][y] = ring_r[l][look_idx][y].valid && !loc.fail && loc.count != '0
+            && !look_vetoed[l][y];
       end
     end
   end
@@ -155,9 +156,7 @@ module bfec_sc_win_rec
       if (ev_look) begin
         for (int y = 0; y < STRIPE_CODES; y++) begin
           ring_r[l][look_idx][y].vetoed <= look_vetoed[l][y];
-          ring_r[l][look_idx][y].cand <= ring_r[l][look_idx][y].valid
-              && !ring_r[l][look_idx][y].loc.fail && ring_r[l][look_idx][y].loc.count != '0
-              && !look_vetoed[l][y];
+          ring_r[l][look_idx][y].cand <= look_cand[l][y];
         end
       end
       if (i_busy && i_tau >= TAU_W'(LAT_COMMIT)) begin
@@ -179,28 +178,77 @@ module bfec_sc_win_rec
   end
 
   // FEED TO THE COMMIT STAGES
+  // The feed is formed a cycle early from the pass cycle of the next cycle, tau + 1. A pass
+  // never holds tau, and the stripe compare fails in the last cycle of a pass, so no busy bit
+  // of the next cycle is needed. The first codes of a stripe are fed in the cycle after its
+  // lookup, so their candidate and veto bits come from a copy of the lookup through fresh_r.
+  logic [K_W-1:0] k_next;
+  logic feed_go;
+  feed_t [DEC_LANES-1:0][LANE_CODES-1:0] feed_nxt;
+  logic [LANE_CODES-1:0][STRIPE_CODES-1:0] fresh_nxt;
+  feed_t [DEC_LANES-1:0][LANE_CODES-1:0] feed_r;
+  logic [LANE_CODES-1:0][STRIPE_CODES-1:0] fresh_r;
+  logic [DEC_LANES-1:0][STRIPE_CODES-1:0] look_cand_r;
+  logic [DEC_LANES-1:0][STRIPE_CODES-1:0] look_vetoed_r;
+
+  assign k_next = K_W'(i_tau - TAU_W'(LAT_FEED - 1)) * K_W'(LANE_CODES);
+  assign feed_go = i_busy && i_tau >= TAU_W'(LAT_FEED - 1);
+
   always_comb begin
+    feed_nxt  = '0;
+    fresh_nxt = '0;
+    for (int m = 0; m < LANE_CODES; m++) begin
+      logic [K_W-1:0] k;
+      logic [RING_W-1:0] idx;
+      logic [Y_W-1:0] y;
+      logic fed;
+      logic fresh;
+      k = k_next + K_W'(m);
+      idx = k[Y_W+RING_W-1:Y_W];
+      y = k[Y_W-1:0];
+      fed = feed_go && (k >> Y_W) <= K_W'(i_q_last);
+      fresh = ev_look && look_idx == idx;
+      if (fed && fresh) fresh_nxt[m][y] = 1'b1;
+      for (int l = 0; l < DEC_LANES; l++) begin
+        if (fed && ring_r[l][idx][y].valid) begin
+          feed_nxt[l][m].valid = 1'b1;
+          feed_nxt[l][m].cand = !fresh && ring_r[l][idx][y].cand;
+          feed_nxt[l][m].vetoed = !fresh && ring_r[l][idx][y].vetoed;
+          feed_nxt[l][m].half = tag_r[l][idx].half;
+          feed_nxt[l][m].ofs = tag_r[l][idx].ofs;
+          feed_nxt[l][m].code = {tag_r[l][idx].s, y};
+          feed_nxt[l][m].count = ring_r[l][idx][y].loc.count;
+          feed_nxt[l][m].pos = ring_r[l][idx][y].loc.pos;
+          feed_nxt[l][m].syn = ring_r[l][idx][y].syn;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      feed_r  <= '0;
+      fresh_r <= '0;
+    end else begin
+      feed_r  <= feed_nxt;
+      fresh_r <= fresh_nxt;
+    end
+  end
+
+  // An invalid ring entry has both bits clear, so the copy needs no valid bit.
+  always_ff @(posedge i_clk) begin
+    if (ev_look) begin
+      look_cand_r   <= look_cand;
+      look_vetoed_r <= look_vetoed;
+    end
+  end
+
+  always_comb begin
+    o_feed = feed_r;
     for (int l = 0; l < DEC_LANES; l++) begin
       for (int m = 0; m < LANE_CODES; m++) begin
-        logic [K_W-1:0] k;
-        logic [RING_W-1:0] idx;
-        logic [Y_W-1:0] y;
-        k = k_feed + K_W'(m);
-        idx = k[Y_W+RING_W-1:Y_W];
-        y = k[Y_W-1:0];
-        o_feed[l][m] = '0;
-        if (i_busy && i_tau >= TAU_W'(LAT_FEED) && (k >> Y_W) <= K_W'(i_q_last)
-            && ring_r[l][idx][y].valid) begin
-          o_feed[l][m].valid = 1'b1;
-          o_feed[l][m].cand = ring_r[l][idx][y].cand;
-          o_feed[l][m].vetoed = ring_r[l][idx][y].vetoed;
-          o_feed[l][m].half = tag_r[l][idx].half;
-          o_feed[l][m].ofs = tag_r[l][idx].ofs;
-          o_feed[l][m].code = {tag_r[l][idx].s, y};
-          o_feed[l][m].count = ring_r[l][idx][y].loc.count;
-          o_feed[l][m].pos = ring_r[l][idx][y].loc.pos;
-          o_feed[l][m].syn = ring_r[l][idx][y].syn;
-        end
+        o_feed[l][m].cand = feed_r[l][m].cand || |(fresh_r[m] & look_cand_r[l]);
+        o_feed[l][m].vetoed = feed_r[l][m].vetoed || |(fresh_r[m] & look_vetoed_r[l]);
       end
     end
   end
@@ -301,6 +349,51 @@ module bfec_sc_win_rec
   a_rmw_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_rmw_rd && o_rmw_wr))
   else $error("data read and write of two stripes in one cycle");
+
+  // Feed selected in its own cycle from the ring and the pass state
+  feed_t [DEC_LANES-1:0][LANE_CODES-1:0] feed_direct;
+
+  always_comb begin
+    for (int l = 0; l < DEC_LANES; l++) begin
+      for (int m = 0; m < LANE_CODES; m++) begin
+        logic [K_W-1:0] k;
+        logic [RING_W-1:0] idx;
+        logic [Y_W-1:0] y;
+        k = K_W'(i_tau - TAU_W'(LAT_FEED)) * K_W'(LANE_CODES) + K_W'(m);
+        idx = k[Y_W+RING_W-1:Y_W];
+        y = k[Y_W-1:0];
+        feed_direct[l][m] = '0;
+        if (i_busy && i_tau >= TAU_W'(LAT_FEED) && (k >> Y_W) <= K_W'(i_q_last)
+            && ring_r[l][idx][y].valid) begin
+          feed_direct[l][m].valid = 1'b1;
+          feed_direct[l][m].cand = ring_r[l][idx][y].cand;
+          feed_direct[l][m].vetoed = ring_r[l][idx][y].vetoed;
+          feed_direct[l][m].half = tag_r[l][idx].half;
+          feed_direct[l][m].ofs = tag_r[l][idx].ofs;
+          feed_direct[l][m].code = {tag_r[l][idx].s, y};
+          feed_direct[l][m].count = ring_r[l][idx][y].loc.count;
+          feed_direct[l][m].pos = ring_r[l][idx][y].loc.pos;
+          feed_direct[l][m].syn = ring_r[l][idx][y].syn;
+        end
+      end
+    end
+  end
+
+  a_feed_direct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_feed == feed_direct)
+  else $error("registered feed differs from the ring and pass state of its cycle");
+
+  a_q_last_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_busy |-> i_q_last >= Q_W'(PASS_STRIPES - 1))
+  else $error("last stripe below the stream stripes");
+
+  // The replay list grows at the end of cycles 191 to 196.
+  a_q_last_steady :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_busy && i_tau != '0 && !(i_tau inside {[TAU_W'(REPLAY_SNAPSHOT + 2)
+      : TAU_W'(REPLAY_SNAPSHOT + REPLAY_STRIPES + 1)]}) |-> $stable(i_q_last))
+  else $error("last stripe changed outside the replay pick");
 `endif
 
 endmodule
