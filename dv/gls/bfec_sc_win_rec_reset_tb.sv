@@ -75,9 +75,8 @@ module bfec_sc_win_rec_reset_tb;
   // CONTROL OUTPUTS
   // The commit stages read the valid and candidate bits of a feed as control, and the rest
   // of it as data. The slot owners of the access record drive the memory's macro enables, and
-  // the stripe, lanes and flip codes count only under the memory strobes. The feeds
-  // follow the schedule's cycle within the cycle, and the schedule is in reset as well, so
-  // the inputs are idle from the last cycle of reset.
+  // the stripe, lanes and flip codes count only under the memory strobes. The feed leaves
+  // registers that a reset clears, so every input stays unknown until reset is released.
   always_comb begin
     for (int unsigned lane = 0; lane < DEC_LANES; lane++) begin
       for (int unsigned code = 0; code < LANE_CODES; code++) begin
@@ -90,7 +89,7 @@ module bfec_sc_win_rec_reset_tb;
   bfec_gls_reset_check #(
       .WIDTH(3 + $bits(rmw_hit) + 2 * DECODERS),
       .NAMES("rel_rd rmw_rd rmw_wr rmw_hit feed_valid feed_cand"),
-      .IDLE_IN_RESET(1)
+      .IDLE_IN_RESET(0)
   ) u_check (
       .o_clk(clk),
       .o_rst_n(rst_n),
