@@ -1,9 +1,33 @@
 # WINDOW PORT BUDGETS
-# Read after bfec.sdc when the records part is built alone. The pass state comes straight from
-# registers of the schedule and the slot table from a register of the window top. The commit
-# bits leave the commit stages 300 ps before the edge (bfec_sc_win_commit.sdc).
-set_input_delay -max 100 -clock core_clk [get_ports {i_busy i_tau* i_slot_tab*}]
+# Read after bfec.sdc when the records part is built alone. Each port shared inside the window
+# gets the time its neighbour leaves it, so the two sides of a crossing add up to the period
+# less the setup uncertainty.
+
+# Pass state: the scheduler's registers, which its own constraints hold to 400 ps. Its last
+# layout delivered them 308 to 371 ps after the edge at WC, and the rest is the wire through
+# the window top.
+set_input_delay -max 400 -clock core_clk [get_ports {i_busy i_tau* i_q_last*}]
+
+# Slot table: the window's slot table register, wired straight in
+set_input_delay -max 100 -clock core_clk [get_ports {i_slot_tab*}]
+
+# Stripe events and decoder results go straight into registers, so their senders keep the
+# unit budget.
+set_input_delay -max 1200 -clock core_clk [get_ports {i_stripe* i_dec_*}]
+
+# Commit bits: they leave the commit stages 300 ps before the edge (bfec_sc_win_commit.sdc).
 set_input_delay -max 1783 -clock core_clk [get_ports {i_commit*}]
+
+# The reliability planes keep the unit budget, and the block memory's own constraints deliver
+# them by then.
+
+# Feed and data-plane access: out by 833 ps, the unit budget at which the commit stages and the
+# block memory take them
+set_output_delay -max 1200 -clock core_clk [get_ports {o_feed* o_rmw_*}]
+
+# Reliability access: out by 733 ps, because the window top picks the slots of each lane on
+# the way to the block memory
+set_output_delay -max 1300 -clock core_clk [get_ports {o_rel_*}]
 
 # HOLD AT THE INPUTS
 # Every input is launched by a register or a block memory macro on the window's clock tree,
