@@ -292,3 +292,43 @@ The register stage in front of the delta queues and the room count that came wit
      - spec
      - The note defines both columns and names the sign-off, the router's timing at both corners (``make pnr-<module>``), which has not been run for these parts.
      - none, a timing run
+
+Registered feed of the records part
+-----------------------------------
+
+The change that registers the feed of the records part one cycle early, with its port budgets, was reviewed from the requirements and the window note alone, before its RTL was written. Every finding was accepted, and the note was changed before the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - F1
+     - With only the valid, candidate and veto bits reset, a one-cycle reset at ``τ = 100`` leaves the result and tag of the feed for ``τ = 101`` in the register, so the feed after the reset is not zero and the feed assertion fires. From power-up those bits are unknown.
+     - minor
+     - The whole feed register is reset. Its input is zero for a code that is not fed, so this changes only the cycle after a reset.
+     - ``a_feed_direct`` in ``test-window-reset-midpass``, ``test-window-reset-commit`` and ``test-window-reset-newblock``, ``make gls-reset-bfec_sc_win_rec`` and ``make gls-reset-routed-bfec_sc_win_rec`` with unknown inputs through every reset cycle
+   * - F2
+     - The records part takes the pass state at 400 ps, but the schedule keeps the unit budget on those outputs and may deliver them at 1,200 ps, 800 ps over the period on the path that the change is for.
+     - minor
+     - The schedule's own constraints hold ``o_busy``, ``o_tau`` and ``o_q_last`` to 400 ps (output delay 1,633 ps), the split that the records part's constraints use. They are set with the budgets of the other window parts, not in this change. The schedule's last layout delivers them by 371 ps.
+     - none in this change. The schedule was not synthesized or laid out again here.
+   * - F3
+     - The reliability planes may leave the block memory at 1,200 ps under its unit budget, and the lookup needs about 1,100 ps from the port, 267 ps over the period.
+     - minor
+     - The block memory's own constraints hold the reliability planes to 833 ps (output delay 1,200 ps), the time at which the records part takes them. They are set with the budgets of the other window parts, not in this change. The path is one macro read (218 ps) and a select of seven slots.
+     - none in this change. The block memory was not synthesized or laid out here.
+   * - F4
+     - The budget table gives no minimum delays, so the hold check at BC could assume that a port changes as late as its maximum delay.
+     - spec
+     - The constraints already set a minimum of 100 ps on every input of the records part and the common 20 ps on every output. The note now says so.
+     - the router's hold check at BC in ``make pnr-bfec_sc_win_rec``
+   * - F5
+     - The reason given for ``q_last`` held only if ``q_last`` is at least the fed stripe, and "until τ = 223" was one cycle late, because code 1,024 is fed at ``τ = 223``.
+     - spec
+     - The note states that ``q_last`` is at least 63 through a pass and changes only at a pass start and at ``τ = 192`` to ``197``, and gives ``τ = 222``. Both facts are asserted.
+     - ``a_q_last_range`` and ``a_q_last_steady`` in every window case
