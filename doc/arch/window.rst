@@ -133,6 +133,8 @@ Pipeline timing
      - ``e(q) + 14``
    * - reliability lookup of every code of stripe ``q``
      - ``e(q) + 15``
+   * - feed into the first commit stage
+     - ``t + 19``
    * - commit decision ``c``
      - ``t + 21``
    * - queue update with the deltas of decision ``c``
@@ -168,6 +170,95 @@ The data-plane access is driven from registers of the records part. In the cycle
      - the stripe's ``s`` and the read and write strobes
 
 The last codes of stripe ``w - 2`` can be decided as late as the cycle of its data read, so their commit bits stay in the ring, and ``rmw_sel_r`` picks them with one AND-OR level. The block memory expands the held record into the tiles to read, the tiles to write and the flip masks (``bfec_sc_win_flip``). A macro that a flip access owns takes the flip address and, as write data, its read data XORed with the mask of its lane and side, whether it writes or not. The flip decode therefore drives only the macro enables and not the select of the 256 data bits. No access moves to another cycle.
+
+Feed to the commit stages
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A code issued at ``t`` enters the first commit stage at ``t + 19`` with its decoder result, its candidate and veto bits and the tag of its stripe, all from the ring of the records part. A code is fed when the pass is at ``τ >= 19``, its stripe is at most the last stripe of the pass (``q_last``) and the ring holds a result for it. Otherwise its feed is zero.
+
+The feed leaves registers. In the cycle before the feed the records part takes the pass cycle it will have (``τ + 1``), forms the stream code of each decoder, compares its stripe with ``q_last`` and reads the ring entry and the stripe tag:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Contents
+   * - ``feed_r``
+     - the feed of each decoder for the next cycle, zero when the code is not fed
+   * - ``fresh_r``
+     - for each of the five codes of a lane, the code ``y`` of its stripe, one-hot, when that stripe is looked up in this cycle and fed in the next
+   * - ``look_cand_r``, ``look_vetoed_r``
+     - the candidate and veto bits that the last lookup wrote into the ring, for each lane and code of the stripe
+
+The first codes of stripe ``q`` issue at ``e(q) - 3`` and are fed at ``e(q) + 16``, the cycle after their lookup. Their candidate and veto bits are not yet in the ring when the feed register loads, so these two bits of the feed are taken from the lookup copy through ``fresh_r``, one AND-OR of 16 terms. Every other feed bit is a register output, and no path runs from ``i_busy``, ``i_tau`` or ``i_q_last`` to an output.
+
+The registered feed equals the feed formed in its own cycle from the pass state and the ring, for these reasons:
+
+- A pass starts only while none runs, so a pass at ``τ >= 18`` is at ``τ + 1`` in the next cycle.
+- A pass ends 26 cycles after ``e(q_last)``, and its last code is fed at ``e(q_last) + 19``. A feed that would load in the last cycle of a pass already fails the stripe compare, so the feed register needs no busy bit of the next cycle.
+- ``q_last`` is at least 63 from the start of a pass to its end, and changes only at a pass start and while the replay list is taken (``τ = 192`` to ``197``). The feeds that load in those cycles are those of ``τ <= 198``, codes up to 899 (stripe 56), which pass the compare for any such ``q_last``. Until ``τ = 222`` every fed stripe is below 64.
+- The stream code of the feed is 11 bits and reaches at most 1,164 in the last cycle of a 250-cycle pass, so the stripe compare never wraps.
+- The ring takes the result of a code at ``t + 14`` and the tag of stripe ``q`` at ``e(q) + 14``, and stripe ``q + 4`` writes the same entry from ``e(q) + 23``, after the last feed of stripe ``q`` has loaded at ``e(q) + 18``. The lookup at ``e(q) + 15`` is the only ring write that lands in the cycle before a feed, and the copy covers it. The commit bits are also written into the ring, but the feed does not carry them.
+
+An assertion compares every feed with the one formed from the ring and the pass state of its own cycle, in every cycle out of reset, so each window bench case checks the registers against the direct selection. Two more check the range and the steady cycles of ``q_last``. No event moves to another cycle, and the reference model is unchanged. The whole feed register and ``fresh_r`` are reset, so the feed is zero from the cycle after a reset until a new pass reaches ``τ = 19``, whatever the schedule's outputs are during the reset. The lookup copy is not reset, because ``fresh_r`` masks it.
+
+The records part is built alone with ``syn/bfec_sc_win_rec.sdc``. Each port shared inside the window gets the time that the other side leaves it, so the two sides of a crossing add up to no more than the period less the 50 ps uncertainty (2,033 ps). Where the other side is a part with constraints of its own, both files carry the same split. Every input keeps a minimum delay of 100 ps and every output one of 20 ps for the hold check at BC (the earliest insertion on the window's clock tree less skew, and the common constraints):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Other side
+     - Other side uses (ps)
+     - Records part's budget (ps)
+     - Sum (ps)
+   * - ``i_busy``, ``i_tau``, ``i_q_last``
+     - schedule registers, output delay 1,633 in the schedule's own constraints (its last layout delivers them at 308 to 371 ps at WC)
+     - 400
+     - input delay 400, 1,633 left
+     - 2,033
+   * - ``i_slot_tab``
+     - slot table register of the window top, wired
+     - 100
+     - input delay 100
+     - 2,033
+   * - ``i_stripe_valid``, ``i_stripe``
+     - stripe event of the schedule, unit budget
+     - 1,200
+     - input delay 1,200, straight into registers
+     - 2,033
+   * - ``i_dec_valid``, ``i_dec_loc``, ``i_dec_syn``
+     - decoder outputs and the syndrome delay of the window top, unit budget
+     - 1,200
+     - input delay 1,200, into the ring
+     - 2,033
+   * - ``i_commit``
+     - commit stages, output delay 300
+     - 1,733
+     - input delay 1,783, 250 left
+     - 1,983
+   * - ``o_feed``
+     - commit stages, unit input budget
+     - 1,200
+     - output delay 1,200, out by 833
+     - 2,033
+   * - ``o_rmw_*``
+     - block memory, unit input budget
+     - 1,200
+     - output delay 1,200, out by 833
+     - 2,033
+   * - ``o_rel_rd``, ``o_rel_lanes``
+     - slot select of the window top, then the block memory with the unit input budget
+     - 100 and 1,200
+     - output delay 1,300, out by 733
+     - 2,033
+   * - ``i_rel_row``, ``i_rel_col``
+     - block memory macros (218 ps to read data) and a select of seven slots, output delay 1,200 in the block memory's own constraints
+     - 833
+     - input delay 833, 1,200 left
+     - 2,033
+
+The pass state keeps 29 ps over the schedule's latest output in its last layout for the wire through the window top. The reliability lookup needs about 1,100 ps from its ports, so the block memory, whose path is one macro read and one select, keeps the rest of the period.
 
 Commit rule
 ~~~~~~~~~~~
@@ -315,7 +406,7 @@ The decision of ``c`` reads the queue as it stands at the start of ``c``, writte
 
 - the issue registers, the pass state and the replay list of the schedule,
 - the decoder valid pipeline and the syndrome store's read valid bits,
-- the stripe events of the records, so no feed leaves them until a new pass reaches ``τ = 19``, and the strobes, slot owners and ring entry of the data-plane access record,
+- the stripe events and the feed registers of the records, so no feed leaves them until a new pass reaches ``τ = 19``, and the strobes, slot owners and ring entry of the data-plane access record,
 - the valid and candidate bits of the first two commit stages, the one-hot bank bits and pair compares that carry a valid bit, the registered commit bits, the marks, the ``a`` count and the first room step, which restart as if no input were in flight,
 - the event registers of the commit stages,
 - the tracker's stale bits, the valid bits of the queue's input stage and of its entries,
@@ -686,6 +777,12 @@ Up to ``325ef47`` the stripe event picked the record of a stripe out of the ring
      - 10,438
      - -16
      - ``i_q_last`` to ``o_feed``
+   * -
+     - ``ffac77c``, ``syn/bfec_sc_win_rec.sdc`` of ``9139123``
+     - 125,162
+     - 11,381
+     - 2
+     - ``i_tau`` to ``feed_r``
    * - block memory (``make synth-bfec_sc_win_mem``)
      - ``325ef47``
      - 451,365
@@ -699,6 +796,6 @@ Up to ``325ef47`` the stripe event picked the record of a stripe out of the ring
      - 30
      - ``i_rmw_codes`` to the enable of a macro
 
-Every figure is synthesis's estimate at the slow corner. Paths into or out of a part take the unit port budget unless the part has a constraints file of its own. The records part has one since ``7ae86cc``, because its path from ``i_tau`` to the commit stages missed by 520 ps under the unit budget and synthesis then relaxed the whole part. Inside the window ``i_tau`` comes from a register of the schedule. ``i_q_last`` does not, and it keeps the unit budget.
+Every figure is synthesis's estimate at the slow corner. Paths into or out of a part take the unit port budget unless the part has a constraints file of its own. The records part has one since ``7ae86cc``, because its path from ``i_tau`` to the commit stages missed by 520 ps under the unit budget and synthesis then relaxed the whole part. Inside the window ``i_tau`` comes from a register of the schedule. ``i_q_last`` does not, and it keeps the unit budget. Since ``ffac77c`` the feed leaves registers (see Feed to the commit stages), and the pass state, ``i_q_last`` included, arrives at 400 ps. By the estimate the latest path then ends at the feed registers, the reliability lookup into the ring and its copy follows with 38 ps, and the feed and access outputs leave about 470 ps after the edge.
 
 In the records part at ``7ae86cc`` the latest register-to-register path is the reliability lookup into the ring (90 ps), and the commit bits into the ring keep 51 ps with the 300 ps that the commit stages leave them. The registers of the access record are not among the 200 latest endpoints on the ideal clock. In the block memory the latest path is the 48-term OR behind each macro enable, which synthesis builds as a chain for area while the unit budget leaves it time. Synthesized at ``64006b1`` with 150 ps of setup uncertainty instead of 50 ps, from a constraint kept outside the repository and so without a make target of its own, the block memory still meets the clock with 42 ps beyond the 100 ps kept, at 453,581 cells. Against ``325ef47`` the records part has 1,114 more flops and 36 fewer cells, the block memory 2,443 more cells and the window top 59,074 fewer. The flip masks of the window top turned every position by ``s`` at a variable index, and the records part now adds ``s`` to each position once, when it loads the record.
