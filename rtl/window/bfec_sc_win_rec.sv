@@ -156,7 +156,7 @@ module bfec_sc_win_rec
       if (ev_look) begin
         for (int y = 0; y < STRIPE_CODES; y++) begin
           ring_r[l][look_idx][y].vetoed <= look_vetoed[l][y];
-          ring_r[l][look_idx][y].cand <= look_cand[l][y];
+          ring_r[l][look_idx][y].cand   <= look_cand[l][y];
         end
       end
       if (i_busy && i_tau >= TAU_W'(LAT_COMMIT)) begin
@@ -191,7 +191,7 @@ module bfec_sc_win_rec
   logic [DEC_LANES-1:0][STRIPE_CODES-1:0] look_cand_r;
   logic [DEC_LANES-1:0][STRIPE_CODES-1:0] look_vetoed_r;
 
-  assign k_next = K_W'(i_tau - TAU_W'(LAT_FEED - 1)) * K_W'(LANE_CODES);
+  assign k_next  = K_W'(i_tau - TAU_W'(LAT_FEED - 1)) * K_W'(LANE_CODES);
   assign feed_go = i_busy && i_tau >= TAU_W'(LAT_FEED - 1);
 
   always_comb begin
@@ -247,7 +247,7 @@ module bfec_sc_win_rec
     o_feed = feed_r;
     for (int l = 0; l < DEC_LANES; l++) begin
       for (int m = 0; m < LANE_CODES; m++) begin
-        o_feed[l][m].cand = feed_r[l][m].cand || |(fresh_r[m] & look_cand_r[l]);
+        o_feed[l][m].cand   = feed_r[l][m].cand || |(fresh_r[m] & look_cand_r[l]);
         o_feed[l][m].vetoed = feed_r[l][m].vetoed || |(fresh_r[m] & look_vetoed_r[l]);
       end
     end
@@ -389,10 +389,14 @@ module bfec_sc_win_rec
   else $error("last stripe below the stream stripes");
 
   // The replay list grows at the end of cycles 191 to 196.
+  logic q_last_moves;
+  assign q_last_moves = i_tau == '0 || (i_tau >= TAU_W'(REPLAY_SNAPSHOT + 2)
+      && i_tau <= TAU_W'(REPLAY_SNAPSHOT + REPLAY_STRIPES + 1));
+
   a_q_last_steady :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_busy && i_tau != '0 && !(i_tau inside {[TAU_W'(REPLAY_SNAPSHOT + 2)
-      : TAU_W'(REPLAY_SNAPSHOT + REPLAY_STRIPES + 1)]}) |-> $stable(i_q_last))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_busy && !q_last_moves |-> $stable(
+      i_q_last
+  ))
   else $error("last stripe changed outside the replay pick");
 `endif
 
