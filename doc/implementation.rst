@@ -470,6 +470,14 @@ The records part and the block memory changed at ``64006b1`` (see Full design) a
      - -16 (``i_q_last`` to ``o_feed``)
      - 2 min 49 s
      - 1.11
+   * -
+     - ``ffac77c``, budgets of ``9139123``
+     - 125,162
+     - 11,381
+     - 17,803
+     - 2 (``i_tau`` to ``feed_r``)
+     - 1 min 13 s
+     - 1.03
    * - ``bfec_sc_win_mem``
      - ``64006b1``
      - 453,808
@@ -479,7 +487,7 @@ The records part and the block memory changed at ``64006b1`` (see Full design) a
      - 11 min 34 s
      - 2.84
 
-In the records part the commit bits into its ring keep 51 ps and the reliability lookup 90 ps, and the registers that now feed the block memory are not among the 200 latest endpoints on the ideal clock. The latest path of the block memory runs from ``i_rmw_codes`` to a macro enable through the OR of the 48 positions of a lane, which synthesis chains for area while the unit budget leaves it time. With 150 ps of setup uncertainty instead of 50 ps (a constraint outside the repository, as for the commit stages in the window's architecture notes) the block memory meets the clock with 42 ps beyond the 100 ps kept.
+In the records part the commit bits into its ring keep 51 ps and the reliability lookup 90 ps, and the registers that now feed the block memory are not among the 200 latest endpoints on the ideal clock. At ``ffac77c`` the feed to the commit stages leaves registers, and the records part takes the pass state at 400 ps and the stripe events and decoder results at 1,200 ps (window note, section "Feed to the commit stages"). ``make synth-bfec_sc_win_rec`` then ends its latest path at the feed registers, and the lookup keeps 38 ps. With an ideal clock and wires by fan-out the ring's write enables from ``i_tau`` miss by up to 125 ps before any buffering. The latest path of the block memory runs from ``i_rmw_codes`` to a macro enable through the OR of the 48 positions of a lane, which synthesis chains for area while the unit budget leaves it time. With 150 ps of setup uncertainty instead of 50 ps (a constraint outside the repository, as for the commit stages in the window's architecture notes) the block memory meets the clock with 42 ps beyond the 100 ps kept.
 
 The inner decoder's sub-module tops (``bfec_ldpc_cnu``, ``bfec_ldpc_layer`` with ``LAYER=0``, ``bfec_ldpc_codeword``) are in ``syn/modules.mk`` too. ``bfec_ldpc_codeword`` and the check-node tree with its extra register stage did not exist at ``cf9b300``, so these were built from commit ``da9d0d1`` with this flow, and the figures below describe that commit. Two small changes of the decoder came after it (the odd tree node and the last message-delay stage).
 
@@ -800,6 +808,21 @@ Sub-modules are laid out by ``make pnr-<module>`` with the same config and const
      - 11 min 46 s, stopped at the slack check
      - 4.1
      - 6
+   * - ``bfec_sc_win_rec``, third attempt
+     - full, ``syn/bfec_sc_win_rec.sdc``, core at 9%
+     - ``21c8d93``
+     - 448.8 x 448.8
+     - 925,585
+     - 230,115
+     - 0
+     - 0
+     - -39.1
+     - 46.8
+     - 162.4
+     - 12.6
+     - 14 min 46 s, stopped at the slack check
+     - 3.8
+     - 3
    * - ``bfec_ldpc_cnu``
      - one check-node unit
      - ``da9d0d1``
@@ -879,7 +902,9 @@ The tracker reads ``syn/bfec_sc_win_track.sdc``. Its query path is one register-
 
 ``make pnr-<module>`` does not run the reset check. The reset benches for the parts, which are not yet in this tree, were run on these routed netlists in place (``make gls-reset-routed-<module>``), with 33 checks for a window part and 16 for the check-node unit, whose outputs have no reset and are checked once the first word has passed. The scheduler, delta queues and check-node unit passed. The commit stages failed one check of 33, with ``o_ev_refused[0]`` unknown in the first cycle after a one-cycle reset, as on their synthesized netlist. That layout describes ``48fc047``, and the RTL has since held the event registers at zero in the cycle after a reset (``4beddbc``).
 
-The records part is laid out from the RTL of ``d2e80f0``, whose access record registers the crossing to the block memory. It reads ``syn/bfec_sc_win_rec.sdc``, which gives the pass state and slot table 100 ps and the commit bits 1,783 ps, and to which we added a minimum input delay of 100 ps, the delta queues' figure, since every input comes from a register or a macro on the window's clock tree. The first attempt stopped at pin placement, because 35,473 pins do not fit the 16,828 positions at every track around a core at 45% utilization. The second attempt takes a core at 9% (``syn/modules.mk``). It routed with no unrouted net and no DRC violation and met hold at both corners and setup at BC, but missed setup at WC by 155.4 ps (total -52,300.6 ps), so the target stopped before the equivalence check. The worst path runs from ``i_q_last[5]`` to ``o_feed[615]``. Both ends keep the unit budget, which leaves the path 367 ps, and it takes 522 ps, because the compare with the last stripe number gates every bit of the feed, and on a core spread to 450 um for the pins its net is driven through a chain of seven inverters. Inside the window ``i_q_last`` comes from the scheduler's register, which its layout delivers 371 ps after the edge with about 90 ps of its own clock insertion, and the commit stages' layout needs the feed by 966 ps with about 290 ps of insertion. Taken relative to each part's clock, that leaves the path about 395 ps, so it would miss by about 130 ps with the neighbours' own figures too. We made no third attempt, and the records part is recorded at this figure. A register between the compare and the feed, or a feed built from a stripe number registered one cycle early, would take the compare off this path.
+The records part was laid out twice from the RTL of ``d2e80f0``, whose access record registers the crossing to the block memory. The first attempt stopped at pin placement, because 35,473 pins do not fit the 16,828 positions at every track around a core at 45% utilization, and the second, on a core at 9% (``syn/modules.mk``), missed setup at WC by 155.4 ps from ``i_q_last[5]`` to ``o_feed[615]``, where the compare with the last stripe number gated every bit of the feed through a chain of seven inverters.
+
+The third attempt (``make pnr-bfec_sc_win_rec PNR_CORES=3``, RTL of ``21c8d93``, whose logic is that of ``ffac77c``) takes the feed from registers (window note, section "Feed to the commit stages") with the port budgets of ``9139123``. It routed with no unrouted net and no DRC violation and met hold at both corners and setup at BC, but missed setup at WC by 39.1 ps (total -323.9 ps), so the target stopped before the equivalence check, which was not run. No path from ``i_q_last`` reaches an output any more. The worst path runs from ``i_tau[1]``, at its input delay of 400 ps, through the stream code, the stripe compare and the select of the ring entry into ``feed_r[782]``. Hold repair put 230 ps of buffers on it, because the inputs have a minimum delay of 100 ps and the clock reaches the registers 165 to 195 ps after the edge at BC, and the select net, with 117 loads, crosses the core through three buffers of about 115 ps each. The next two paths run from ``i_rst_n``, which keeps the unit budget of 833 ps, through 481 ps of hold buffers into the reset of the feed registers (-26.4 and -21.2 ps). The routed netlist leaves reset with every control output known (``make gls-reset-routed-bfec_sc_win_rec``). This is the third attempt, and the records part is recorded at this figure. Resetting only the valid, candidate and veto bits of the feed, with the other bits cleared at the output by the valid bit, would take ``i_rst_n`` off the feed registers, and a minimum input delay taken from this part's own insertion would spare most of the hold buffers. Neither was tried.
 
 Units not laid out whole
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -887,7 +912,7 @@ Units not laid out whole
 We do not lay out ``bfec_ldpc_dec`` (1,775,709 cells) or ``bfec_sc_window`` (2,190,336 cells and 224 macros) whole. ``bfec_handoff``, with 376,525 cells, took 30 minutes and 6.1 GB on 6 cores at ``48fc047``. At the same memory for each cell the inner decoder would need about 29 GB and the window more, against 24 GB on a shared machine, and at the same time for each cell the inner decoder alone would take over two hours. Their parts are laid out alone instead (see the table above):
 
 - Inner decoder: one check-node unit (``bfec_ldpc_cnu``, 4,522 cells) and one layer stage of one codeword (``bfec_ldpc_layer`` with ``LAYER=0``, 75,154 cells), each at ``48fc047`` and before at ``da9d0d1``. Not laid out this round: ``bfec_ldpc_codeword``, a large-lane job.
-- Window: the scheduler (6,197 cells), delta queues (100,866) and commit stages (264,519) with the RTL of ``48fc047``, the tracker (144,769) with the RTL of ``d2e80f0``, which is that of ``48fc047`` for the tracker, and the drain (65,533) at ``325ef47``. Laid out but not closed: the records part (129,015 cells at ``d2e80f0``), whose second layout misses setup at WC by 155.4 ps (above). Not laid out this round: the syndrome store (694,140 cells) and the block memory (453,808 cells at ``64006b1``, 224 macros), which belong to the large lane, and the window top. The commit stages' layout predates the event-register change of ``4beddbc``.
+- Window: the scheduler (6,197 cells), delta queues (100,866) and commit stages (264,519) with the RTL of ``48fc047``, the tracker (144,769) with the RTL of ``d2e80f0``, which is that of ``48fc047`` for the tracker, and the drain (65,533) at ``325ef47``. Laid out but not closed: the records part (125,162 cells at ``21c8d93``), whose third layout misses setup at WC by 39.1 ps (above). Not laid out this round: the syndrome store (694,140 cells) and the block memory (453,808 cells at ``64006b1``, 224 macros), which belong to the large lane, and the window top. The commit stages' layout predates the event-register change of ``4beddbc``.
 
 Every part listed but the records part met setup and hold at both corners, with no unrouted net and no router DRC violation, and was proved equal to its RTL. A part alone is timed against its own clock tree and its neighbours' budgets, so the window's paths between parts are closed only as far as those budgets hold. One does not. The delta queue counts leave the queues' valid registers 405 ps after their clock at WC (the queues' layout, with the unit budget on ``o_count``), and the commit stages take 1,747 ps from ``i_dq_count`` to their decision registers (their layout, which assumes the counts 300 ps after the edge). With setup and the 50 ps uncertainty the path between the two layouts is about 130 ps longer than the period, before the wire between the parts. The queues used their loose output budget for small buffers, so a tighter ``o_count`` budget for the queues would win back part of it, and this has not been tried.
 
@@ -1059,7 +1084,7 @@ The control outputs are those that another part or the window top reads as contr
 
 The check-node unit and the layer stage of the inner decoder have no reset port and only datapath outputs. No datapath register of the inner decoder is reset, and its valid and eos shift registers are in ``bfec_ldpc_dec``, whose own reset check covers them. The decoder takes a word in the first cycle after reset, so its datapath must not depend on the unknown state it starts in. Their bench under the same targets therefore checks that instead (``bfec_gls_flush_check``). Loads and inputs are unknown for four cycles. Then every stage loads from the cycle the first word reaches it, as behind a reset, with a new random known word every cycle, and every output bit must be known in each of the 16 cycles after the first word has passed every stage (four stages, and the message register ahead of the layer stage). ``bfec_ldpc_codeword`` (about 440,000 cells) was not synthesized in this build and has no bench.
 
-The tracker's stale bit follows its query code within the cycle, and the records' feeds follow the schedule's cycle. Both benches therefore drive their idle inputs from the last cycle of each reset (``IDLE_IN_RESET`` of the checker), as the parts that send those inputs are in reset as well. With unknown inputs in every cycle of the first reset, the tracker's query bits and the records' feed valid and candidate bits were unknown in reset on the netlists, and all 16 checks after it passed. The records' RTL keeps those bits known in reset, so there the difference is pessimism of the netlist.
+The tracker's stale bit follows its query code within the cycle. Its bench therefore drives idle inputs from the last cycle of each reset (``IDLE_IN_RESET`` of the checker), as the parts that send those inputs are in reset as well. With unknown inputs in every cycle of the first reset, the query bits were unknown in reset on the netlist, and all 16 checks after it passed. The records' bench did the same up to ``d2e80f0``, when the feed followed the schedule's cycle within the cycle. Since ``ffac77c`` the feed leaves registers that a reset clears, and the records' bench keeps every input unknown through each reset.
 
 The commit stages take the candidate bit of a feed as control without its valid bit. With every valid bit low and the candidate bits unknown, the RTL of the commit stages gave unknown decisions in 15 of the 17 checks of the first reset, and its own assertion that a commit is a candidate fails. Inside the window this holds only while the records keep the candidate bit known out of reset, which their bench checks. We left the design as it is.
 
@@ -1099,20 +1124,20 @@ The commit stages take the candidate bit of a feed as control without its valid 
      - 10.6 s, 1.4 GB
      - ``make gls-reset-bfec_sc_win_syn``
    * - ``bfec_sc_win_rec``
-     - synthesized, 129,015 cells
-     - ``75b9657``
+     - synthesized, 125,162 cells
+     - ``ffac77c``
      - 33
      - 4 + 16, 8 + 1 + 16
      - pass
-     - 1.0 s, 259 MB
+     - 1.8 s, 329 MB
      - ``make gls-reset-bfec_sc_win_rec``
    * -
-     - routed, 198,382 cells
-     - ``d2e80f0``
+     - routed, 196,035 cells
+     - ``21c8d93``
      - 33
      - 4 + 16, 8 + 1 + 16
      - pass
-     - 1.3 s, 300 MB
+     - 1.4 s, 347 MB
      - ``make gls-reset-routed-bfec_sc_win_rec``
    * - ``bfec_sc_win_commit``
      - synthesized, 263,762 cells
@@ -1225,7 +1250,7 @@ For the window parts the cycles are the four reset cycles and 16 checked cycles 
 
 Commit ``4beddbc`` of the window holds the four event registers at zero in the cycle after a reset as well, so the unknown stage-2 registers no longer reach them in the first decision after it. The commit stages synthesized at ``75b9657`` pass all 33 checks. The routed commit stages describe ``48fc047`` and must be laid out again to show the change on a routed netlist. Until then ``make pnr-bfec_sc_win_commit`` of that layout would end on the reset check after the equivalence check.
 
-The routed schedule, delta queues, commit stages, check-node unit and layer stage are layouts of ``make pnr-<module>`` from the RTL of ``48fc047`` in another build (the queues and commit stages with the port budgets of ``ea392cb`` and ``edc7dec``), and the tracker one from ``d2e80f0``, whose tracker RTL is that of ``48fc047``. All met both corners and were proved equal to their RTL. The records part was routed from ``d2e80f0`` too, with no unrouted net and no router DRC violation, but it misses setup at the slow corner by 155.4 ps, so its equivalence check was not run. Its reset check does not depend on timing. They were checked in place with ``GLS_PNR_BUILD``. The layout folder of the drain's second attempt (``a83832a``, drain RTL as in ``325ef47`` and ``48fc047``) no longer holds ``6_final.v``, but the equivalence step's copy of it (``eq/in/net.v``) was kept. That copy was placed where ``GLS_PNR_BUILD`` expects the routed netlist and checked. The other parts have not been laid out. Every netlist here is well under a million cells and ran outside the large lane.
+The routed schedule, delta queues, commit stages, check-node unit and layer stage are layouts of ``make pnr-<module>`` from the RTL of ``48fc047`` in another build (the queues and commit stages with the port budgets of ``ea392cb`` and ``edc7dec``), and the tracker one from ``d2e80f0``, whose tracker RTL is that of ``48fc047``. All met both corners and were proved equal to their RTL. They were checked in place with ``GLS_PNR_BUILD``. The records part was routed from ``21c8d93`` in this build, with no unrouted net and no router DRC violation, but it misses setup at the slow corner by 39.1 ps, so its equivalence check was not run. Its reset check does not depend on timing and was run on that netlist. The layout folder of the drain's second attempt (``a83832a``, drain RTL as in ``325ef47`` and ``48fc047``) no longer holds ``6_final.v``, but the equivalence step's copy of it (``eq/in/net.v``) was kept. That copy was placed where ``GLS_PNR_BUILD`` expects the routed netlist and checked. The other parts have not been laid out. Every netlist here is well under a million cells and ran outside the large lane.
 
 To show that each bench can fail, a copy of each synthesized netlist (the window parts at ``75b9657``, the syndrome store and decoder modules at ``48fc047``) had one register's reset tied off: the reset input of the gate in front of each flop of that register was tied to its inactive value. The decoder modules have no reset, so there one register was kept from loading instead. These are deliberate test bugs, and the copies are not committed.
 
@@ -1349,6 +1374,8 @@ The table describes the netlists of ``202d781``. On the netlists of ``325ef47``,
 
 The block memory of ``64006b1`` takes its flip access from the access record of the records part, whose strobes and slot owners are reset. Its netlist, synthesized with 150 ps of setup uncertainty (see Sub-module tops), passed ``make gls-unit-noise-free-bfec_sc_win_mem`` in 1 min 7 s and 2.3 GiB: four frames came out in order and matched the model in all 4,002 checks, and the control outputs were known in all 3,017 cycles out of reset. The netlist of the plain run was not simulated.
 
+The records part's netlist of ``21c8d93`` (125,162 cells), whose feed leaves registers, passed ``make gls-unit-noise-free-bfec_sc_win_rec`` in 40 s and 2.1 GB. Four frames came out in order and matched the model in all 4,002 checks, and the control outputs were known in all 3,017 cycles out of reset.
+
 The commit stages and the delta queues run the case as well. One assertion of ``bfec_sc_window`` (``a_commit_not_queued``) reads their registers by name, so it is compiled only while both are in RTL. Their two targets define ``BFEC_COMMIT_DQ_NETLIST``, which removes it, and every other build keeps it. On the netlists of ``48fc047`` both passed: four frames in order and equal to the model in all 4,002 checks, and the control outputs known in all 3,017 cycles out of reset.
 
 .. list-table:: Noise-free case with the commit stages or the queues as a netlist
@@ -1402,7 +1429,7 @@ Not run
 
 - A third layout of ``bfec_framer``, with the configuration copies loaded without a reset, which would take ``i_rst_n`` off the three paths that miss in the second attempt.
 - The equivalence check of the routed ``bfec_framer`` (``make eq-bfec_framer``), stopped without a verdict after 14 min 30 s.
-- Layout of ``bfec_ldpc_dec`` and ``bfec_sc_window`` whole, and of ``bfec_ldpc_codeword``, the syndrome store, the block memory and the window top (see Units not laid out whole), a third layout of the records part, and a layout of the commit stages with the event-register change of ``4beddbc`` (it stopped on a full disk).
+- Layout of ``bfec_ldpc_dec`` and ``bfec_sc_window`` whole, and of ``bfec_ldpc_codeword``, the syndrome store, the block memory and the window top (see Units not laid out whole), the equivalence check of the records part's third layout, which missed setup, a fourth layout of it, and a layout of the commit stages with the event-register change of ``4beddbc`` (it stopped on a full disk).
 - ``bfec_rx_out`` again. Its layout describes ``202d781``, and since then only constants of ``bfec_pkg`` have changed among its sources.
 - Equivalence of any netlist of ``make synth`` before layout. The full design is not checked for equivalence as a whole.
 - The reset check on the routed syndrome store and block memory, which have not been laid out, and on a routed commit stage with the event change of ``4beddbc``.
