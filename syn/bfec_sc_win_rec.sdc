@@ -31,7 +31,7 @@ set_output_delay -max 1300 -clock core_clk [get_ports {o_rel_*}]
 
 # HOLD AT THE INPUTS
 # Every input is launched by a register or a block memory macro on the window's clock tree,
-# and the ring takes the decoder results straight into registers. The minimum delay is the
-# delta queues' earliest insertion (126 ps at BC), less 20 ps for skew, a part of about the
-# same flop count.
-set_input_delay -min 100 -clock core_clk [all_inputs -no_clocks]
+# and the ring takes the decoder results straight into registers. The minimum delay is this
+# part's earliest insertion in its own layout (165 ps at BC) less 20 ps for skew, the rule of
+# the tracker. The queues' 126 ps, used before, put about 230 ps of hold buffers on i_tau.
+set_input_delay -min 145 -clock core_clk [all_inputs -no_clocks]
