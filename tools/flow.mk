@@ -116,7 +116,8 @@ synth: $(TOP_NETLISTS)
 # every layout starts from an empty folder.
 LAYPNR := $(shell command -v laypnr)
 PNR_CORES ?= 4
-PNR_UNITS := bfec_regs bfec_bch_dec
+PNR_UNITS := bfec_regs bfec_bch_dec bfec_outer_dec bfec_rx_out bfec_tx bfec_handoff bfec_framer
+PNR_BLOCKS := $(PNR_UNITS) $(SUB_MODULES)
 pnr_results = $(PNR_BUILD)/$(1)/results/asap7/$(1)/base
 pnr_reports = $(PNR_BUILD)/$(1)/reports/asap7/$(1)/base
 pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
@@ -182,7 +183,16 @@ cd $(call eq_dir,$(1)) && eqcheck --config job.yaml > run.log 2>&1; rc=$$?; \
 endef
 
 .PHONY: pnr $(addprefix pnr-,$(SYN_BLOCKS)) $(addprefix eq-,$(SYN_BLOCKS))
-pnr: $(addprefix pnr-,$(PNR_UNITS))
+
+# The layouts run one at a time, because the largest needs most of the machine. A failed
+# layout does not stop the ones after it, and the failures are listed at the end.
+pnr:
+	@failed=; \
+	for block in $(PNR_BLOCKS); do \
+	  echo "layout: $$block"; \
+	  $(MAKE) --no-print-directory pnr-$$block || failed="$$failed $$block"; \
+	done; \
+	[ -z "$$failed" ] || { echo "layouts failed:$$failed"; exit 1; }
 
 # A block with a reset bench also leaves reset known on its routed netlist.
 $(addprefix pnr-,$(SYN_BLOCKS)): pnr-%: synth-%
