@@ -203,6 +203,14 @@ $(addprefix pnr-,$(SYN_BLOCKS)): pnr-%: synth-%
 $(addprefix eq-,$(SYN_BLOCKS)): eq-%:
 	$(call eq_run,$*)
 
+# LAYOUT TABLE
+# One row a layout folder of this build and of the builds that PNR_TABLE_ROOTS names (their
+# build/pnr folders). A missing or unreadable report fails the target.
+PNR_TABLE_ROOTS ?=
+.PHONY: pnr-table
+pnr-table:
+	python3 tools/layout_table.py --reset-blocks '$(GLS_RESET_BLOCKS)' $(wildcard $(PNR_BUILD)) $(PNR_TABLE_ROOTS)
+
 # GATE-LEVEL SIMULATION
 # The netlist runs without timing on the platform's cell models, from unknown flops.
 # GLS_NETLIST_DIR and GLS_TOP_NETLISTS may name the netlists of another build, read in place,
