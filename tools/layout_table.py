@@ -11,9 +11,9 @@ CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
 REQUIRED_STEPS = ("2_1_floorplan", "3_3_place_gp", "4_1_cts", "5_1_grt", "5_2_route", "6_report")
 
-HEADER = ("Block", "Cells (final)", "Core area (um2)", "WC setup WNS / TNS (ps)", "WC hold (ps)",
+HEADER = ("Block", "Cells (final, without tap and fill)", "Core area (um2)", "WC setup WNS / TNS (ps)", "WC hold (ps)",
           "BC setup (ps)", "BC hold (ps)", "DRC", "Unrouted nets", "Equivalence", "Reset check",
-          "Wall time", "Peak memory")
+          "Layout time", "Layout peak memory")
 
 EQ_EXIT_WORDS = {0: "proved", 1: "not equal", 2: "no answer", 3: "netlist refused",
                  4: "job refused", 5: "could not run"}
@@ -21,9 +21,9 @@ EQ_EXIT_VERDICTS = {0: "EQUIVALENT", 1: "NOT-EQUIVALENT", 2: "INCONCLUSIVE"}
 
 
 class ReportError(Exception):
-    def __init__(self, path, reason):
+    def __init__(self, path, reason, cell="unreadable"):
         super().__init__(f"{path}: {reason}")
-        self.missing = reason == "missing"
+        self.cell = "missing" if reason == "missing" else cell
 
 
 def read_text(path):
@@ -115,6 +115,17 @@ class Layout:
             raise ReportError(path, f"{key} is not a number")
         return value
 
+    # The final metrics count every instance and each class apart, and the corner report
+    # counts the same instances again.
+    def cells(self):
+        total = self.final_metric("finish__design__instance__count")
+        if total != self.corners()["instances"]:
+            raise ReportError(self.logs / "6_report.json",
+                              f"{total} instances against {self.corners()['instances']} in the corner report")
+        physical = sum(self.final_metric(f"finish__design__instance__count__class:{kind}")
+                       for kind in ("fill_cell", "tap_cell"))
+        return int(total - physical)
+
     # STEP LOGS
     # Wall time is the sum over the flow's steps, and the peak the largest of any one step.
     def steps(self):
@@ -151,6 +162,8 @@ class Layout:
             raise ReportError(path, f"not valid JSON ({error})")
         verdict = report.get("verdict")
         code = report.get("exit_code")
+        if code is None:
+            raise ReportError(path, "the check has not ended (no exit code)", "not ended")
         if not isinstance(code, int) or code not in EQ_EXIT_WORDS or not isinstance(verdict, str):
             raise ReportError(path, f"unknown verdict {verdict!r} with exit code {code!r}")
         if code in EQ_EXIT_VERDICTS and verdict != EQ_EXIT_VERDICTS[code]:
@@ -189,7 +202,7 @@ def row(layout, reset_blocks, errors):
             return read()
         except ReportError as error:
             errors.append(str(error))
-            return "missing" if error.missing else "unreadable"
+            return error.cell
 
     def setup(corner):
         worst, total = layout.slack(corner, "setup")
@@ -207,7 +220,7 @@ def row(layout, reset_blocks, errors):
         reset = "no bench"
     return [
         f"``{layout.name}``",
-        cell(lambda: f"{layout.corners()['instances']:,}"),
+        cell(lambda: f"{layout.cells():,}"),
         cell(lambda: f"{layout.final_metric('finish__design__core__area'):,.0f}"),
         cell(lambda: setup("WC")),
         cell(lambda: slack_text(layout.slack("WC", "hold")[0])),
