@@ -11,9 +11,9 @@ CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
 REQUIRED_STEPS = ("2_1_floorplan", "3_3_place_gp", "4_1_cts", "5_1_grt", "5_2_route", "6_report")
 
-HEADER = ("Block", "Cells (final, without tap and fill)", "Core area (um2)", "WC setup WNS / TNS (ps)", "WC hold (ps)",
-          "BC setup (ps)", "BC hold (ps)", "DRC", "Unrouted nets", "Equivalence", "Reset check",
-          "Layout time", "Layout peak memory")
+HEADER = ("Block", "Cells (final, without tap and fill)", "Core area (um2)", "WC setup WNS / TNS (ps)",
+          "WC hold (ps)", "BC setup (ps)", "BC hold (ps)", "DRC", "Unrouted nets", "Equivalence",
+          "Reset check", "Layout time", "Layout peak memory")
 
 EQ_EXIT_WORDS = {0: "proved", 1: "not equal", 2: "no answer", 3: "netlist refused",
                  4: "job refused", 5: "could not run"}
