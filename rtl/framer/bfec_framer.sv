@@ -33,21 +33,17 @@ module bfec_framer
   localparam int unsigned ZERO_LANES = LANES + ZERO_BITS - 1;
 
   // CONFIGURATION
+  // The copies load in every cycle without a reset, because i_rst_n arrives late behind the
+  // hold buffers of its port. No pair reads them before they have loaded i_cfg out of reset.
   logic [FR_THRESH_W-1:0] thresh_r;
   logic [ FR_COUNT_W-1:0] n_lock_r;
   logic [ FR_COUNT_W-1:0] n_loss_r;
   logic                   cfg_unused;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      thresh_r <= FR_THRESH_W'(FR_THRESH_DEF);
-      n_lock_r <= FR_COUNT_W'(N_LOCK_DEF);
-      n_loss_r <= FR_COUNT_W'(N_LOSS_DEF);
-    end else begin
-      thresh_r <= i_cfg.fr_thresh;
-      n_lock_r <= i_cfg.n_lock;
-      n_loss_r <= i_cfg.n_loss;
-    end
+    thresh_r <= i_cfg.fr_thresh;
+    n_lock_r <= i_cfg.n_lock;
+    n_loss_r <= i_cfg.n_loss;
   end
 
   assign cfg_unused = ^{i_cfg.rx_en, i_cfg.rel_thresh, i_cfg.n_burst};
@@ -313,6 +309,17 @@ module bfec_framer
   a_pair_after_word :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pair_valid_r[1] |-> word_valid_r[1])
   else $error("pair taken in a cycle without a valid word");
+
+  // The copies have no reset, so every pair must find them loaded out of reset and known.
+  a_cfg_loaded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pair_valid_r[1] || pair_valid_r[DECIDE] |->
+      $past(
+      i_rst_n
+  ) && !$isunknown(
+      {thresh_r, n_lock_r, n_loss_r}
+  ))
+  else $error("configuration copy read before it was loaded");
 
   a_pair_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pair_valid_r[1] |-> !$isunknown(
