@@ -191,8 +191,10 @@ module tb_framer;
       void'(fm_run_start(r, thresh, n_lock, n_loss));
 
       // reset in mid traffic, with the inputs moving
+      // The configuration is unknown in reset, because the copies must not need a reset value.
       @(negedge clk);
       rst_n = 1'b0;
+      cfg   = 'x;
       slots.delete();
       repeat (3 + r % 3) begin
         in_valid = 1'($urandom);
