@@ -232,7 +232,9 @@ Both aligners select ``OUT_LANES`` lanes from a pair laid out as one vector, in 
 Control and reset
 ~~~~~~~~~~~~~~~~~
 
-The synchronous reset clears the valid shift registers, the state machine, the event and output flags and the configuration copy. Words presented during reset are ignored, the first word after reset starts a new pair sequence, and a word presented in the first cycle after reset is taken. Datapath registers are not reset, and each is qualified by a valid bit.
+The synchronous reset clears the valid shift registers, the state machine, the event and output flags and the two thresholds of the correlator. Words presented during reset are ignored, the first word after reset starts a new pair sequence, and a word presented in the first cycle after reset is taken. Datapath registers are not reset, and each is qualified by a valid bit.
+
+The copies of ``fr_thresh``, ``n_lock`` and ``n_loss`` (``thresh_r``, ``n_lock_r``, ``n_loss_r``) load ``i_cfg`` in every cycle and have no reset. In a layout of the framer alone ``i_rst_n`` arrives behind the hold buffers of its port, and its paths into the reset multiplexers of these copies missed setup. Their reset values were never read. A valid pair first reaches the thresholds three cycles after reset ends and the state machine seven cycles after it, and by then the copies hold ``i_cfg``. The assertion ``a_cfg_loaded`` checks that every pair finds the copies loaded after reset and known, and the unit bench drives an unknown ``i_cfg`` during every reset.
 
 Size and timing
 ~~~~~~~~~~~~~~~
@@ -269,7 +271,7 @@ We synthesize at the ASAP7 slow corner with RVT cells and the 2.083 ns clock, wi
 
 The correlator's path was the worst of the framer (66 ps in the last whole build). The segment counts now load every cycle, which removes the enable multiplexer from 27,648 flops and a level from the path, and synthesis keeps about 50,000 fewer cells. The qualification adds no path under 100 ps.
 
-The two coarse selectors remain under 100 ps. Their select lines fan out to about 5,900 and 1,800 flops, and the buffer trees take most of the period. We tried a one-hot coarse select kept in a register (43 ps, and 30% more area in the framer without its correlator) and an LLR select taken from the state register alone (2 ps, because synthesis spent the time it freed on area), and kept neither. Registered copies of the select for slices of the lanes would cut the fan-out, if synthesis keeps them apart. No layout has been run, and the whole framer has not been synthesized since these changes.
+The two coarse selectors remain under 100 ps. Their select lines fan out to about 5,900 and 1,800 flops, and the buffer trees take most of the period. We tried a one-hot coarse select kept in a register (43 ps, and 30% more area in the framer without its correlator) and an LLR select taken from the state register alone (2 ps, because synthesis spent the time it freed on area), and kept neither. Registered copies of the select for slices of the lanes would cut the fan-out, if synthesis keeps them apart. The whole framer has since been synthesized and laid out (see ``doc/implementation.rst``).
 
 .. list-table::
    :header-rows: 1
