@@ -1,0 +1,36 @@
+# WINDOW PORT BUDGETS
+# Read after bfec.sdc when the syndrome store is built alone. A neighbour's register output
+# is taken at 300 ps, its clock insertion and clock-to-output at WC, as in the other parts.
+
+# Decoder reads: the scheduler's issue register, and for the slot the window's slot table
+# selected by the issue offset
+set_input_delay -max 300 -clock core_clk [get_ports {i_rd_valid* i_rd_slot* i_rd_code*}]
+
+# Delta writes: the delta queues' head registers, wired out
+set_input_delay -max 300 -clock core_clk [get_ports {i_dq_wr*}]
+
+# Drain reads: the drain's output stage registers, wired out
+set_input_delay -max 300 -clock core_clk [get_ports {i_dr_valid* i_dr_slot* i_dr_pair*}]
+
+# Row slot: the window's fill slot register
+set_input_delay -max 300 -clock core_clk [get_ports {i_rsyn_slot*}]
+
+# Column slot: the handoff's done strobe, which the unit budget puts at 833 ps on the window
+# port, then one select of the window top. The row and column syndromes themselves keep the
+# unit budget.
+set_input_delay -max 900 -clock core_clk [get_ports {i_csyn_slot*}]
+
+# Decoder inputs: the component decoders keep the unit budget of 833 ps on their inputs, so
+# the store delivers by then.
+set_output_delay -max 1200 -clock core_clk [get_ports {o_dec_valid* o_dec_syn*}]
+
+# Drain syndromes: straight into the drain's output registers. The path from the reads to
+# these outputs runs through the entry and slot selects, so it gets the rest of the cycle.
+set_output_delay -max 100 -clock core_clk [get_ports {o_dr_syn*}]
+
+# HOLD AT THE INPUTS
+# The reads, delta writes, drain reads and row slot are launched by registers on the window's
+# clock tree. The minimum delay is the delta queues' earliest insertion (126 ps at BC) less
+# 20 ps for skew. The store has more flops, so its own tree is no faster. The syndromes and
+# the column slot come from the handoff and keep the unit minimum.
+set_input_delay -min 100 -clock core_clk [get_ports {i_rd_* i_dq_wr* i_dr_* i_rsyn_slot*}]
