@@ -43,6 +43,8 @@ $(foreach part,$(LDPC_PARTS),$(eval module_layout_$(part) := \
 # window get the time they have there, not the budget between units.
 module_sdc_bfec_sc_win_commit := syn/bfec_sc_win_commit.sdc
 module_sdc_bfec_sc_win_dq := syn/bfec_sc_win_dq.sdc
+module_sdc_bfec_sc_win_mem := syn/bfec_sc_win_mem.sdc
 module_sdc_bfec_sc_win_rec := syn/bfec_sc_win_rec.sdc
+module_sdc_bfec_sc_win_sched := syn/bfec_sc_win_sched.sdc
 module_sdc_bfec_sc_win_syn := syn/bfec_sc_win_syn.sdc
 module_sdc_bfec_sc_win_track := syn/bfec_sc_win_track.sdc

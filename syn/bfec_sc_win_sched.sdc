@@ -1,0 +1,25 @@
+# WINDOW PORT BUDGETS
+# Read after bfec.sdc when the scheduler is built alone. A neighbour's register output is
+# taken at 300 ps, its clock insertion and clock-to-output at WC.
+
+# Launch: the handoff's start strobe at the unit budget on the window port, then the gates of
+# the window top's launch. The launch context comes from registers of the window top through
+# its own selects, which keep the unit budget.
+set_input_delay -max 900 -clock core_clk [get_ports {i_start}]
+
+# Stale returns: the commit stages deliver them 300 ps before the edge
+# (bfec_sc_win_commit.sdc), into the stale map registers here.
+set_input_delay -max 1733 -clock core_clk [get_ports {i_ret_stale* i_ret_code*}]
+
+# Issues: the store, the delta queues and the tracker take them at 300 ps, and the window top
+# selects the read slot from the offset before two of them, so the register leaves 50 ps for
+# that select.
+set_output_delay -max 1783 -clock core_clk [get_ports {o_issue*}]
+
+# Pass state: the records part takes it at 100 ps (bfec_sc_win_rec.sdc), which no register
+# behind this part's clock tree can meet at WC. It is held to the issue register's figure, and
+# the crossing table in the implementation notes gives the routed times on both sides.
+set_output_delay -max 1783 -clock core_clk [get_ports {o_busy o_tau*}]
+
+# Stripe events and the last stripe: the records part keeps the unit budget of 833 ps on them.
+set_output_delay -max 1200 -clock core_clk [get_ports {o_q_last* o_stripe*}]
