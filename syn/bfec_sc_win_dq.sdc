@@ -5,8 +5,16 @@
 # by the issue offset
 set_input_delay -max 300 -clock core_clk [get_ports {i_query_*}]
 
-# Query hits: into the tracker's stale bits, gated by the decoded issue position
-set_output_delay -max 300 -clock core_clk [get_ports {o_query_hit*}]
+# Pushes: the commit stages deliver them 100 ps before the edge (bfec_sc_win_commit.sdc),
+# straight into the input stage here
+set_input_delay -max 1933 -clock core_clk [get_ports {i_push*}]
+
+# Query hits: the tracker needs them by 1,300 ps for its stale bits (bfec_sc_win_track.sdc)
+set_output_delay -max 733 -clock core_clk [get_ports {o_query_hit*}]
+
+# Head entries and counts: the store and the commit stages take them at 300 ps, the heads
+# straight from the queue registers and the counts through a four-entry count
+set_output_delay -max 1733 -clock core_clk [get_ports {o_wr* o_count*}]
 
 # HOLD AT THE INPUTS
 # Every input is launched by a register on the window's clock tree: the pushes by the commit
