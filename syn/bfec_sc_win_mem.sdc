@@ -5,12 +5,9 @@
 # Fill slot: the window's fill slot register. The tile writes themselves keep the unit budget.
 set_input_delay -max 300 -clock core_clk [get_ports {i_fill_slot*}]
 
-# Reliability reads: the records' event register, and for the lanes their stripe registers
-# through the window top's slot table select
-set_input_delay -max 300 -clock core_clk [get_ports {i_rel_rd i_rel_lane*}]
-
-# Data-plane accesses: the records' access registers, wired out
-set_input_delay -max 300 -clock core_clk [get_ports {i_rmw_*}]
+# Reliability reads and data-plane accesses: the records part delivers them by 833 ps, the
+# reads by 733 ps ahead of the window top's slot select
+set_input_delay -max 833 -clock core_clk [get_ports {i_rel_rd i_rel_lane* i_rmw_*}]
 
 # Drain reads: the drain's read stage registers, and for the strobe the AND behind them
 set_input_delay -max 300 -clock core_clk [get_ports {i_dr_slot* i_dr_row*}]

@@ -16,10 +16,9 @@ set_input_delay -max 1733 -clock core_clk [get_ports {i_ret_stale* i_ret_code*}]
 # that select.
 set_output_delay -max 1783 -clock core_clk [get_ports {o_issue*}]
 
-# Pass state: the records part takes it at 100 ps (bfec_sc_win_rec.sdc), which no register
-# behind this part's clock tree can meet at WC. It is held to the issue register's figure, and
-# the crossing table in the implementation notes gives the routed times on both sides.
-set_output_delay -max 1783 -clock core_clk [get_ports {o_busy o_tau*}]
+# Pass state and last stripe: registers and one add, which the records part takes at 400 ps.
+# The busy bit also goes into the window top's launch, which has until the 900 ps above.
+set_output_delay -max 1633 -clock core_clk [get_ports {o_busy o_tau* o_q_last*}]
 
-# Stripe events and the last stripe: the records part keeps the unit budget of 833 ps on them.
-set_output_delay -max 1200 -clock core_clk [get_ports {o_q_last* o_stripe*}]
+# Stripe events: straight into the records' event registers, which take them at 1,200 ps
+set_output_delay -max 833 -clock core_clk [get_ports {o_stripe*}]
