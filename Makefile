@@ -55,6 +55,7 @@ include tools/flow.mk
 # final DEF, constraints and extracted wires. PORT_TIMES_PNR_BUILD may name the layout
 # folder of another build.
 PORT_TIMES_PNR_BUILD ?= $(PNR_BUILD)
+PORT_TIMES_THREADS ?= 2
 PORT_TIMES_LEFS := $(ASAP7)/lef/asap7_tech_1x_201209.lef $(ASAP7)/lef/asap7sc7p5t_28_R_1x_220121a.lef \
   $(ASAP7)/lef/fakeram7_64x256.lef $(ASAP7)/lef/fakeram7_256x256.lef
 port_times_results = $(PORT_TIMES_PNR_BUILD)/$(1)/results/asap7/$(1)/base
@@ -64,7 +65,7 @@ $(addprefix port-times-,$(SYN_BLOCKS)): port-times-%:
 	mkdir -p $(PNR_BUILD)/$*
 	PORT_TIMES_LEFS='$(PORT_TIMES_LEFS)' PORT_TIMES_LIBS='$(ASAP7_SS_LIBS) $(ASAP7_MACRO_LIBS)' \
 	  PORT_TIMES_RESULTS='$(call port_times_results,$*)' \
-	  openroad -exit -no_init syn/port_times.tcl > $(PNR_BUILD)/$*/port_times.log 2>&1; \
+	  openroad -exit -no_init -threads $(PORT_TIMES_THREADS) syn/port_times.tcl > $(PNR_BUILD)/$*/port_times.log 2>&1; \
 	  rc=$$?; sed -n '/^PORT TIMES AT WC/,$$p' $(PNR_BUILD)/$*/port_times.log > $(PNR_BUILD)/$*/port_times.txt; \
 	  sed -n '/^BUSES, WORST BIT/,$$p' $(PNR_BUILD)/$*/port_times.txt; \
 	  [ $$rc -eq 0 ] && grep -q '^ports_timed [1-9]' $(PNR_BUILD)/$*/port_times.txt

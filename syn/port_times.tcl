@@ -24,9 +24,19 @@ proc port_vertex {port} {
   return NULL
 }
 
+# An input that drives nothing still reports a slack, the negative of its input delay, so
+# it is taken out here.
+proc port_loads {port} {
+  set bterm [[ord::get_db_block] findBTerm [get_full_name $port]]
+  if {$bterm eq "NULL" || [$bterm getNet] eq "NULL"} {
+    return 0
+  }
+  return [llength [[$bterm getNet] getITerms]]
+}
+
 proc port_time {port direction} {
   set vertex [port_vertex $port]
-  if {$vertex eq "NULL"} {
+  if {$vertex eq "NULL" || ($direction eq "input" && [port_loads $port] == 0)} {
     return ""
   }
 
