@@ -860,22 +860,90 @@ Sub-modules are laid out by ``make pnr-<module>`` with the same config and const
      - 6 min 19 s with synthesis and equivalence
      - 1.6
      - 6
+   * - ``bfec_sc_win_syn`` (``make pnr-bfec_sc_win_syn``)
+     - full, ``syn/bfec_sc_win_syn.sdc``
+     - ``33afcff``
+     - not reached (core of 224,585 um2)
+     - not reached
+     - not reached
+     - not routed
+     - not routed
+     - not timed
+     - not timed
+     - not timed
+     - not timed
+     - stopped in global placement after 9 min 45 s
+     - 5.1 when stopped
+     - 3
+   * - ``bfec_sc_win_mem`` (``make pnr-bfec_sc_win_mem``)
+     - full, ``syn/bfec_sc_win_mem.sdc``, 224 macros placed by the flow
+     - ``e5529ba``
+     - not reached (core of 913,657 um2)
+     - not reached
+     - not reached
+     - not routed
+     - not routed
+     - not timed
+     - not timed
+     - not timed
+     - not timed
+     - stopped in global placement after 38 min 47 s with synthesis
+     - 5.4 when stopped
+     - 3
+   * - ``bfec_sc_win_sched`` (``make pnr-bfec_sc_win_sched``)
+     - full, ``syn/bfec_sc_win_sched.sdc``
+     - ``e5529ba``
+     - 47.4 x 47.4
+     - 15,069
+     - 6,880
+     - 0
+     - 0
+     - 22.4
+     - 68.6
+     - 135.3
+     - 25.6
+     - 1 min 34 s with synthesis, equivalence and reset check
+     - 0.43
+     - 3
+   * - ``bfec_sc_win_track`` (``make pnr-bfec_sc_win_track``)
+     - full, ``syn/bfec_sc_win_track.sdc``
+     - ``e5529ba``
+     - 188.8 x 188.8
+     - 352,350
+     - 171,789
+     - 0
+     - 0
+     - 33.3
+     - 121.7
+     - 391.4
+     - 87.1
+     - 13 min 18 s with synthesis, equivalence and reset check
+     - 2.7
+     - 3
 
 ``bfec_sc_win_drain`` misses hold at both corners on about 8,000 endpoints, by up to 53 ps, in the table's attempt from commit ``cf9b300``. Each is a path from an input port, which the constraints give a minimum delay of 20 ps, through a few gates into a row register whose clock arrives 140 ps (BC) or 218 ps (WC) after the ideal edge. Hold repair inserted 16,684 buffers at the clock tree stage and stopped at its buffer limit. The input budget assumes an ideal clock at the launching neighbour, while the router measures a propagated clock at the capturing register, so a block whose inputs feed registers almost directly misses hold by about its clock insertion delay. Equivalence and the reset check were not run on the drain, because ``make pnr-<module>`` stops at the failed slack check.
 
 Inside the window every drain input is launched by a block memory macro or a register on the same clock tree as the drain's rows. For the second attempt ``syn/bfec_sc_win_drain.sdc`` is therefore read after ``syn/bfec.sdc`` for the drain alone, by synthesis and layout. It gives every input a minimum delay of 120 ps, the smaller insertion delay of the first attempt less 20 ps for skew between branches. The units keep their constraints and port budgets. Synthesis does not time hold, so the drain netlist was kept and not synthesized again for this file. The second attempt was laid out from commit ``a83832a`` (the drain's RTL is that of ``325ef47``) by ``make pnr-bfec_sc_win_drain PNR_CORES=8`` with the machine to itself. It met setup and hold at both corners with no unrouted net and no router DRC violation, and its routed netlist was proved equal to its RTL. It took 3 min 51 s from synthesis to the equivalence verdict and peaked at 2.0 GB, against 36 min 42 s for the first attempt, whose hold repair had inserted 16,684 buffers. ``make pnr-<unit>`` then ran the reset check for units only. It was run later on the copy of the routed netlist that the equivalence check kept (see Reset check of sub-modules).
 
+The drain's file now also takes the store's syndromes at 1,933 ps, where the store delivers them, and holds the read addresses to 300 ps and the memory read strobe to 400 ps, where the store and the block memory take them. The drain has not been laid out with these budgets yet.
+
 The other rows name the commit they were laid out from. Up to the tracker's first attempt the RTL is that of ``48fc047``, which holds the two decoder changes after ``da9d0d1`` (the odd tree node and the last message-delay stage), and later rows take the RTL of ``d2e80f0``, where the tracker is unchanged. Each ran as ``make pnr-<module> PNR_CORES=6`` while a unit layout held the large lane, on a machine shared by the whole team at a load of 40 or more. The time runs from the start of the target to the equivalence verdict, with synthesis where the netlist was out of date, and the peak is the resident memory of the largest process. Every one of them that passed the slack check was proved equal to its RTL by the last step of the target.
 
-The scheduler keeps the unit budget on every port. Its outputs leave registers, and its worst path at WC runs from the window's launch strobe ``i_start``, with 833 ps of input budget, into the issue register.
+The scheduler reads ``syn/bfec_sc_win_sched.sdc`` (see Crossings inside the window). Its issue register must be out by 250 ps, so that the window top can select the read slot before the 300 ps at which the store, the queues and the tracker take the issue. The pass state and last stripe must be out by 400 ps, the launch arrives at 900 ps, the handoff's strobe at the unit budget with the window top's gates behind it, and the stale returns arrive at 1,733 ps, the latest that the commit stages' budget allows. Laid out at ``e5529ba`` by ``make pnr-bfec_sc_win_sched PNR_CORES=3``, it meets both corners. Its worst setup path at WC runs from ``i_ret_stale[4]`` into the unreplayed count (22.4 ps), and its issue register reaches the ports at 220 ps. The estimate of synthesis had missed by 24 ps on that register, which the router closed by sizing. Hold repair inserted 24 buffers at the clock tree stage and 64 after global routing. The routed netlist was proved equal to its RTL and passed all 33 reset checks in the same run.
 
-The delta queues read ``syn/bfec_sc_win_dq.sdc``. The queries come from the scheduler's issue register, the slot through the window top's select on the slot table, and the hits go into the tracker's stale bits, so each side keeps 300 ps. Every input is launched by a register on the window's clock tree, and the input stage takes the pushes straight into registers, so the inputs also get a minimum delay. Their layout used the drain's 120 ps. The part's own clock reaches its registers 126 ps after the ideal edge at BC at the earliest (205 ps at WC), so the drain's rule gives 106 ps, and the file now says 100 ps. The same routed layout timed again with 100 ps keeps 44.4 ps of hold slack at WC and 31.0 ps at BC, on a push into the input stage. One minimum delay cannot follow both corners, so hold repair still buffered the input paths at WC, where the clock arrives about 100 ps later than at BC. It inserted 24,180 buffers at the clock tree stage, where it stopped at its buffer limit, and 27,927 after global routing, and the slack check still passed.
+The syndrome store reads ``syn/bfec_sc_win_syn.sdc``. Its decoder reads arrive with the scheduler's issue register, its drain addresses with the drain's output stage, and its drain syndromes go straight into the drain's output registers, so the path from a read to ``o_dr_syn``, which missed by 731 ps with the unit budget, now has 1,633 ps. Synthesized with these budgets at ``33afcff`` (``make synth-bfec_sc_win_syn SYN_THREADS=3``, 7 min 33 s, 4.1 GiB), the store has 690,384 cells and 125,680 flops and meets the clock with 4 ps by the estimate. Its latest path now runs from the column slot ``i_csyn_slot``, which arrives at 900 ps, into a syndrome register. The synthesized netlist passes all 33 reset checks (``make gls-reset-bfec_sc_win_syn``, 16 s, 1.4 GB).
+
+The store is not laid out. ``make pnr-bfec_sc_win_syn PNR_CORES=3`` at ``33afcff`` peaked at 4.7 GB in the floorplan (4 min 31 s, with the timing repair of the netlist) and had reached 5.1 GB at the 60th iteration of global placement when we stopped it, 9 min 45 s after its start, because the small lane is meant for jobs up to 5 GB and the peak of a layout comes later, in routing. The store has no parameters, so it cannot be laid out at a reduced size without a change to its RTL. It belongs in the large lane.
+
+The block memory reads ``syn/bfec_sc_win_mem.sdc``. Its access inputs arrive with the registers that drive them, and its read buses must be through by the 833 ps at which the records part and the drain take them. Synthesized at ``e5529ba`` (4 min 15 s, 2.9 GB) it has 451,913 cells with its 224 macros and meets the clock with 8 ps by the estimate, on the path from ``i_rmw_codes`` to a macro enable. ``make pnr-bfec_sc_win_mem PNR_CORES=3`` at ``e5529ba`` took 3 min 28 s and 3.8 GB for the floorplan (a core of 913,657 um2 at 45% utilization) and 17 min 11 s for the flow's macro placement, which reported about 698,000 wires more than the channels between the macros take. It was stopped in global placement at 5.4 GB, 38 min 47 s after its start. The macro settings of ``syn/config.mk`` (halo of 2 um, the fakeram LEF and Liberty files in both corners) were taken as they are. The block memory belongs in the large lane too.
+
+The delta queues read ``syn/bfec_sc_win_dq.sdc``. The queries come from the scheduler's issue register, and the slot through the window top's select on the slot table, at 300 ps. The pushes arrive at 1,933 ps, the latest that the commit stages' budget allows, and go straight into the input stage. The heads and counts must be out by 300 ps, where the store and the commit stages take them, and the query hits by 1,300 ps, where the tracker needs them. These budgets are newer than the layout in the table, which kept the unit budget on the pushes, heads and counts and gave the hits 300 ps. The queues have not been laid out with them yet. Every input is launched by a register on the window's clock tree, and the input stage takes the pushes straight into registers, so the inputs also get a minimum delay. Their layout used the drain's 120 ps. The part's own clock reaches its registers 126 ps after the ideal edge at BC at the earliest (205 ps at WC), so the drain's rule gives 106 ps, and the file now says 100 ps. The same routed layout timed again with 100 ps keeps 44.4 ps of hold slack at WC and 31.0 ps at BC, on a push into the input stage. One minimum delay cannot follow both corners, so hold repair still buffered the input paths at WC, where the clock arrives about 100 ps later than at BC. It inserted 24,180 buffers at the clock tree stage, where it stopped at its buffer limit, and 27,927 after global routing, and the slack check still passed.
 
 The commit stages read ``syn/bfec_sc_win_commit.sdc``. Its stale-bit inputs used to have 300 ps, which no tracker can meet, because the query path starts at the commit stages' own query registers and passes the tracker's select of one bit in 2,048. They now arrive at 1,733 ps and go through one OR into the stale registers. That capture is the worst setup path at WC, with 94.8 ps to spare. The inputs keep the drain's minimum delay of 120 ps, below the 144 ps that the part's earliest insertion (164 ps at BC) would allow. Hold repair inserted 8,496 buffers at the clock tree stage and 3,928 after global routing, and the worst hold paths left are register to register between stages (``p2_value_r`` to ``u_value_r``, 11.8 ps at BC). At 4.8 GB this layout used more than the 4 GB that the small lane allows for. A layout of the commit stages from the RTL of ``d2e80f0`` (``0e22796``) stopped at its final report, when the disk was full, and was not run again.
 
 The check-node unit gave the same figures on the RTL of ``48fc047`` as on that of ``da9d0d1``, and its netlist has the same 4,522 cells and 652 flops, so the odd tree node changed no gate count. The layer stage now registers its messages inside the stage. Its netlist has 75,154 cells and 11,456 flops against 73,655 and 10,944 at ``da9d0d1``, and its setup slack at WC grew from 126.5 to 428.6 ps, with the worst path from ``i_post`` into a check-node register.
 
-The tracker reads ``syn/bfec_sc_win_track.sdc``. Its query path is one register-to-register path of the commit stages that passes the tracker's select of one bit in 2,048, so both ends of its budget come from the commit stages' layout, timed in their clock. The queries leave at 1,056 ps at WC and the stale bits must be in by 1,828 ps, which leaves the tracker 772 ps (input delay 1,060 ps, output delay 210 ps). The queued flags come from the delta queues' compare, which their layout delivers 940 ps after queries that the scheduler's layout delivers within 300 ps, so they arrive at 1,300 ps. The marks arrive at 730 ps, the commit stages' figure for their mark register. The first attempt kept the unit minimum delay of 20 ps and missed setup at WC by 9.0 ps on one endpoint, from ``i_queued[2]`` into ``bit_r[1876]``. Of that path's 940 ps, about 340 ps were hold buffers, two behind the input and eight in front of the register, which hold repair had inserted for the short paths from the other inputs into the same stale bits. The part's clock reaches those registers 116 ps after the ideal edge at BC and 195 ps at WC, while the unit minimum delay assumes an ideal launching clock. The select itself met with the commit stages' budget. The second attempt gives every input a minimum delay of 95 ps, the part's earliest insertion less 20 ps. Hold repair then inserted 10 buffers at the clock tree stage and 671 after global routing, against 842 and 1,053 in the first attempt, and the tracker met both corners. Its worst path at WC is the select itself (``i_query_ofs[9]`` to ``o_query_bit[4]``), with 33.3 ps of the 772 ps to spare.
+The tracker reads ``syn/bfec_sc_win_track.sdc``. Its query path is one register-to-register path of the commit stages that passes the tracker's select of one bit in 2,048, so both ends of its budget come from the commit stages' layout, timed in their clock. The queries leave at 1,056 ps at WC and the stale bits must be in by 1,828 ps, which leaves the tracker 772 ps (input delay 1,060 ps, output delay 210 ps). The queued flags come from the delta queues' compare, which their layout delivers 940 ps after queries that the scheduler's layout delivers within 300 ps, so they arrive at 1,300 ps. The marks arrive at 730 ps, the commit stages' figure for their mark register. The first attempt kept the unit minimum delay of 20 ps and missed setup at WC by 9.0 ps on one endpoint, from ``i_queued[2]`` into ``bit_r[1876]``. Of that path's 940 ps, about 340 ps were hold buffers, two behind the input and eight in front of the register, which hold repair had inserted for the short paths from the other inputs into the same stale bits. The part's clock reaches those registers 116 ps after the ideal edge at BC and 195 ps at WC, while the unit minimum delay assumes an ideal launching clock. The select itself met with the commit stages' budget. The second attempt gives every input a minimum delay of 95 ps, the part's earliest insertion less 20 ps. Hold repair then inserted 10 buffers at the clock tree stage and 671 after global routing, against 842 and 1,053 in the first attempt, and the tracker met both corners. The tracker was laid out again at ``e5529ba``, with the RTL and constraints of its second attempt, by ``make pnr-bfec_sc_win_track PNR_CORES=3``. Synthesis gave the same 144,769 cells, and the router gave the same figures to the tenth of a picosecond. The worst path at WC is still the select itself (``i_query_ofs[9]`` to ``o_query_bit[4]``), with 33.3 ps of the 772 ps to spare. The routed netlist was proved equal to its RTL and passed all 33 reset checks in the same run.
 
 ``make pnr-<module>`` does not run the reset check. The reset benches for the parts, which are not yet in this tree, were run on these routed netlists in place (``make gls-reset-routed-<module>``), with 33 checks for a window part and 16 for the check-node unit, whose outputs have no reset and are checked once the first word has passed. The scheduler, delta queues and check-node unit passed. The commit stages failed one check of 33, with ``o_ev_refused[0]`` unknown in the first cycle after a one-cycle reset, as on their synthesized netlist. That layout describes ``48fc047``, and the RTL has since held the event registers at zero in the cycle after a reset (``4beddbc``).
 
@@ -887,9 +955,9 @@ Units not laid out whole
 We do not lay out ``bfec_ldpc_dec`` (1,775,709 cells) or ``bfec_sc_window`` (2,190,336 cells and 224 macros) whole. ``bfec_handoff``, with 376,525 cells, took 30 minutes and 6.1 GB on 6 cores at ``48fc047``. At the same memory for each cell the inner decoder would need about 29 GB and the window more, against 24 GB on a shared machine, and at the same time for each cell the inner decoder alone would take over two hours. Their parts are laid out alone instead (see the table above):
 
 - Inner decoder: one check-node unit (``bfec_ldpc_cnu``, 4,522 cells) and one layer stage of one codeword (``bfec_ldpc_layer`` with ``LAYER=0``, 75,154 cells), each at ``48fc047`` and before at ``da9d0d1``. Not laid out this round: ``bfec_ldpc_codeword``, a large-lane job.
-- Window: the scheduler (6,197 cells), delta queues (100,866) and commit stages (264,519) with the RTL of ``48fc047``, the tracker (144,769) with the RTL of ``d2e80f0``, which is that of ``48fc047`` for the tracker, and the drain (65,533) at ``325ef47``. Laid out but not closed: the records part (129,015 cells at ``d2e80f0``), whose second layout misses setup at WC by 155.4 ps (above). Not laid out this round: the syndrome store (694,140 cells) and the block memory (453,808 cells at ``64006b1``, 224 macros), which belong to the large lane, and the window top. The commit stages' layout predates the event-register change of ``4beddbc``.
+- Window: the scheduler (6,228 cells) and the tracker (144,769) at ``e5529ba``, the delta queues (100,866) and commit stages (264,519) with the RTL of ``48fc047``, and the drain (65,533) at ``325ef47``. Laid out but not closed: the records part (129,015 cells at ``d2e80f0``), whose second layout misses setup at WC by 155.4 ps (above). Not laid out: the syndrome store (690,384 cells) and the block memory (451,913 cells with 224 macros), whose layouts went past 5 GB in global placement and were stopped (above), and the window top. Neither part has parameters that would lay it out smaller without a change to its RTL, so both need the large lane. The commit stages' layout predates the event-register change of ``4beddbc``.
 
-Every part listed but the records part met setup and hold at both corners, with no unrouted net and no router DRC violation, and was proved equal to its RTL. A part alone is timed against its own clock tree and its neighbours' budgets, so the window's paths between parts are closed only as far as those budgets hold. One does not. The delta queue counts leave the queues' valid registers 405 ps after their clock at WC (the queues' layout, with the unit budget on ``o_count``), and the commit stages take 1,747 ps from ``i_dq_count`` to their decision registers (their layout, which assumes the counts 300 ps after the edge). With setup and the 50 ps uncertainty the path between the two layouts is about 130 ps longer than the period, before the wire between the parts. The queues used their loose output budget for small buffers, so a tighter ``o_count`` budget for the queues would win back part of it, and this has not been tried.
+Every part listed but the records part met setup and hold at both corners, with no unrouted net and no router DRC violation, and was proved equal to its RTL. A part alone is timed against its own clock tree and its neighbours' budgets, so the window's paths between parts are closed only as far as the budgets and the routed port times agree.
 
 Equivalence
 -----------
@@ -947,6 +1015,12 @@ Equivalence
    * - ``bfec_sc_win_track`` (``35c3c4e``, second attempt)
      - equivalent
      - 1 min 25 s
+   * - ``bfec_sc_win_sched`` (``e5529ba``)
+     - equivalent
+     - 8 s
+   * - ``bfec_sc_win_track`` (``e5529ba``)
+     - equivalent
+     - 1 min 41 s
 
 Every row was checked by ``make pnr-<unit>`` or ``make pnr-<module>`` in the same run as the layout. To show that the check can fail, one ``AND2`` in a copy of the routed ``bfec_regs`` netlist of ``202d781`` was turned into an ``OR2``, and the check reported the copy not equivalent (exit 1).
 
@@ -1090,6 +1164,14 @@ The commit stages take the candidate bit of a feed as control without its valid 
      - pass
      - 0.3 s, 96 MB
      - ``make gls-reset-routed-bfec_sc_win_sched``
+   * -
+     - routed, 6,802 cells
+     - ``e5529ba``
+     - 33
+     - 4 + 16, 8 + 1 + 16
+     - pass
+     - 0.4 s, 87 MB
+     - ``make pnr-bfec_sc_win_sched``
    * - ``bfec_sc_win_syn``
      - synthesized, 694,140 cells
      - ``48fc047``
@@ -1097,6 +1179,14 @@ The commit stages take the candidate bit of a feed as control without its valid 
      - 4 + 16, 8 + 1 + 16
      - pass
      - 10.6 s, 1.4 GB
+     - ``make gls-reset-bfec_sc_win_syn``
+   * -
+     - synthesized, 690,384 cells
+     - ``33afcff``
+     - 33
+     - 4 + 16, 8 + 1 + 16
+     - pass
+     - 15.7 s, 1.4 GB
      - ``make gls-reset-bfec_sc_win_syn``
    * - ``bfec_sc_win_rec``
      - synthesized, 129,015 cells
@@ -1154,6 +1244,14 @@ The commit stages take the candidate bit of a feed as control without its valid 
      - pass
      - 2.9 s, 334 MB
      - ``make gls-reset-routed-bfec_sc_win_track``
+   * -
+     - routed, 171,145 cells
+     - ``e5529ba``
+     - 33
+     - 4 + 16, 8 + 1 + 16
+     - pass
+     - 2.6 s, 300 MB
+     - ``make pnr-bfec_sc_win_track``
    * - ``bfec_sc_win_dq``
      - synthesized, 100,866 cells
      - ``75b9657``
