@@ -957,7 +957,201 @@ We do not lay out ``bfec_ldpc_dec`` (1,775,709 cells) or ``bfec_sc_window`` (2,1
 - Inner decoder: one check-node unit (``bfec_ldpc_cnu``, 4,522 cells) and one layer stage of one codeword (``bfec_ldpc_layer`` with ``LAYER=0``, 75,154 cells), each at ``48fc047`` and before at ``da9d0d1``. Not laid out this round: ``bfec_ldpc_codeword``, a large-lane job.
 - Window: the scheduler (6,228 cells) and the tracker (144,769) at ``e5529ba``, the delta queues (100,866) and commit stages (264,519) with the RTL of ``48fc047``, and the drain (65,533) at ``325ef47``. Laid out but not closed: the records part (129,015 cells at ``d2e80f0``), whose second layout misses setup at WC by 155.4 ps (above). Not laid out: the syndrome store (690,384 cells) and the block memory (451,913 cells with 224 macros), whose layouts went past 5 GB in global placement and were stopped (above), and the window top. Neither part has parameters that would lay it out smaller without a change to its RTL, so both need the large lane. The commit stages' layout predates the event-register change of ``4beddbc``.
 
-Every part listed but the records part met setup and hold at both corners, with no unrouted net and no router DRC violation, and was proved equal to its RTL. A part alone is timed against its own clock tree and its neighbours' budgets, so the window's paths between parts are closed only as far as the budgets and the routed port times agree.
+Every part listed but the records part met setup and hold at both corners, with no unrouted net and no router DRC violation, and was proved equal to its RTL. A part alone is timed against its own clock tree and its neighbours' budgets, so the window's paths between parts are closed only as far as the budgets and the routed port times agree (see below).
+
+Crossings inside the window
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A path between two window parts is timed only in halves, each half in the layout of its own part against the port budget that the part reads. Every port that meets another part has a budget in ``syn/bfec_sc_win_*.sdc``, with a comment that names the neighbour and its figure. A neighbour's register output is taken at 300 ps after the edge, its clock insertion and clock-to-output at WC. For every crossing the driver's output delay and the receiver's input delay add up to at least the period less the setup uncertainty (2,033 ps), so the time the driver may use and the time the receiver may use add up to no more than 2,033 ps. The exceptions are the query loop between the commit stages and the tracker, the marks, and the records part's ports in this tree (see below). Ports that meet the window's own ports keep the unit budget of ``syn/bfec.sdc``.
+
+The budgets only show that the two sides were asked for consistent figures. The crossings are checked on the routed layouts. ``make port-times-<module>`` reads a routed part from the flow's final DEF, constraints and SPEF with OpenROAD's timer at WC (``syn/port_times.tcl``) and writes ``build/pnr/<module>/port_times.txt``. For every output it gives the arrival of the latest path. For every input it gives the latest arrival that still meets the input's worst endpoint, which is the input delay plus that endpoint's setup slack. Both are taken from the ideal clock edge and include the part's own clock insertion, and the worst bit of each bus is listed. A port with no constrained path (a constant output, for example) is listed as having none. ``PORT_TIMES_PNR_BUILD`` may name the layout folder of another build.
+
+In the table the driver's time is the output arrival of its worst bit. The receiver's time is 2,033 ps less the latest arrival of its worst input bit, because that latest arrival already holds the 50 ps of setup uncertainty. A crossing fits when the two add up to no more than 2,033 ps, that is, when the driver's output arrives no later than the receiver's input may. Each part is timed on its own clock tree from an ideal edge, so the skew between the parts' trees, the wire between them and any logic of the window top on the way are not in the figures. Ports of the window itself count with the unit budget of 833 ps on the other side. The figures of the scheduler and the tracker are from their layouts at ``e5529ba`` in the table of routed sub-modules above.
+
+.. list-table:: Crossings between window parts at WC (``make port-times-<module>``)
+   :header-rows: 1
+
+   * - Crossing
+     - Driver, output arrival (ps)
+     - Receiver, time used (ps)
+     - Sum (ps)
+     - Verdict
+   * - issues to the store's reads (``o_issue``, ``i_rd_*``)
+     - scheduler, 220 (``o_issue``)
+     - syndrome store, not laid out
+     - n/a
+     - figure missing, the slot passes the window top's select
+   * - issues to the queues' queries (``o_issue``, ``i_query_*``)
+     - scheduler, 220 (``o_issue``)
+     - delta queues, not laid out with their new budgets
+     - n/a
+     - figure missing, the slot passes the window top's select
+   * - issues to the tracker (``o_issue``, ``i_issue``)
+     - scheduler, 220 (``o_issue``)
+     - tracker, 1,548 (``i_issue``)
+     - 1,768
+     - fits, 265 ps to spare
+   * - pass state and last stripe (``o_busy``, ``o_tau``, ``o_q_last``)
+     - scheduler, 341 (``o_tau``)
+     - records, 1,672 (``i_tau``)
+     - 2,013
+     - fits, 20 ps to spare, records from the worst path of its WC report
+   * - stripe events (``o_stripe*``)
+     - scheduler, 841 (``o_stripe_valid``)
+     - records, port times not taken (see below)
+     - n/a
+     - figure missing
+   * - stale returns (``o_ret_*``, ``i_ret_*``)
+     - commit stages, layout of the new RTL not finished
+     - scheduler, 278 (``i_ret_stale``)
+     - n/a
+     - figure missing
+   * - decoder inputs (``o_dec_*``, ``i_valid``, ``i_syn``)
+     - syndrome store, not laid out
+     - component decoders, not laid out in this round
+     - n/a
+     - figure missing
+   * - decoder results (``o_valid``, ``o_loc``, ``i_dec_*``)
+     - component decoders, not laid out in this round
+     - records, port times not taken (see below)
+     - n/a
+     - figure missing
+   * - drain syndromes (``o_dr_syn``, ``i_syn``)
+     - syndrome store, not laid out
+     - drain, not laid out with their new budgets
+     - n/a
+     - figure missing
+   * - queue heads (``o_wr``, ``i_dq_wr``)
+     - delta queues, not laid out with their new budgets
+     - syndrome store, not laid out
+     - n/a
+     - figure missing
+   * - drain reads of the store (``o_syn_*``, ``i_dr_*``)
+     - drain, not laid out with their new budgets
+     - syndrome store, not laid out
+     - n/a
+     - figure missing
+   * - reliability planes (``o_rel_row``, ``o_rel_col``)
+     - block memory, not laid out
+     - records, port times not taken (see below)
+     - n/a
+     - figure missing
+   * - feed (``o_feed``, ``i_feed``)
+     - records, port times not taken (see below)
+     - commit stages, layout of the new RTL not finished
+     - n/a
+     - figure missing
+   * - commit bits (``o_commit``, ``i_commit``)
+     - commit stages, layout of the new RTL not finished
+     - records, port times not taken (see below)
+     - n/a
+     - figure missing
+   * - reliability reads (``o_rel_rd``, ``o_rel_lanes``)
+     - records, port times not taken (see below)
+     - block memory, not laid out
+     - n/a
+     - figure missing, the lanes pass the window top's slot select
+   * - data-plane accesses (``o_rmw_*``)
+     - records, port times not taken (see below)
+     - block memory, not laid out
+     - n/a
+     - figure missing
+   * - queries (``o_query_ofs``, ``o_query_code``)
+     - commit stages, layout of the new RTL not finished
+     - tracker, 939 (``i_query_ofs``)
+     - n/a
+     - figure missing
+   * - stale bits (``o_query_bit``, ``i_query_bit``)
+     - tracker, 1,789 (``o_query_bit``)
+     - commit stages, layout of the new RTL not finished
+     - n/a
+     - figure missing
+   * - queue counts (``o_count``, ``i_dq_count``)
+     - delta queues, not laid out with their new budgets
+     - commit stages, layout of the new RTL not finished
+     - n/a
+     - figure missing
+   * - marks (``o_mark``, ``i_mark``)
+     - commit stages, layout of the new RTL not finished
+     - tracker, 1,218 (``i_mark``)
+     - n/a
+     - figure missing
+   * - pushes (``o_push``, ``i_push``)
+     - commit stages, layout of the new RTL not finished
+     - delta queues, not laid out with their new budgets
+     - n/a
+     - figure missing
+   * - query hits (``o_query_hit``, ``i_queued``)
+     - delta queues, not laid out with their new budgets
+     - tracker, 691 (``i_queued``)
+     - n/a
+     - figure missing
+   * - drain reads of the memory (``o_mem_*``, ``i_dr_*``)
+     - drain, not laid out with their new budgets
+     - block memory, not laid out
+     - n/a
+     - figure missing
+   * - drained tiles (``o_dr_tiles``, ``i_mem_tiles``)
+     - block memory, not laid out
+     - drain, not laid out with their new budgets
+     - n/a
+     - figure missing
+   * - tile writes (``i_tile_valid``, ``i_tile``)
+     - window port, 833 (unit budget)
+     - block memory, not laid out
+     - n/a
+     - figure missing
+   * - row and column syndromes (``i_rsyn*``, ``i_csyn*``)
+     - window port, 833 (unit budget)
+     - syndrome store, not laid out
+     - n/a
+     - figure missing
+   * - reset copies (``i_rst_n``) into the scheduler
+     - window port, 833 (unit budget)
+     - scheduler, 1,000 (``i_rst_n``)
+     - 1,834
+     - fits, 200 ps to spare
+   * - reset copies (``i_rst_n``) into the tracker
+     - window port, 833 (unit budget)
+     - tracker, 1,063 (``i_rst_n``)
+     - 1,896
+     - fits, 137 ps to spare
+   * - reset copies (``i_rst_n``) into the queues
+     - window port, 833 (unit budget)
+     - delta queues, not laid out with their new budgets
+     - n/a
+     - figure missing
+   * - reset copies (``i_rst_n``) into the drain
+     - window port, 833 (unit budget)
+     - drain, not laid out with their new budgets
+     - n/a
+     - figure missing
+   * - reset copies (``i_rst_n``) into the records
+     - window port, 833 (unit budget)
+     - records, port times not taken (see below)
+     - n/a
+     - figure missing
+   * - drained rows (``o_drain_valid``, ``o_drain``)
+     - drain, not laid out with their new budgets
+     - window port, 833 (unit budget)
+     - n/a
+     - figure missing
+   * - event counts (``o_ev_*``)
+     - commit stages, layout of the new RTL not finished
+     - window port, 833 (unit budget)
+     - n/a
+     - figure missing
+   * - unreplayed event (``o_unreplayed``)
+     - scheduler, 462 (``o_unreplayed``)
+     - window port, 833 (unit budget)
+     - 1,294
+     - fits, 738 ps to spare
+
+The records figure is from the records part's layout of its registered feed that was the latest one finished when this table was made, its third attempt, which misses setup at WC by 39.1 ps. Its port times were started but not finished, because the machine did not have the 3 GB free that the timer needed beside two other layouts. Only the pass state has a figure, from the layout's own report: its worst path at WC starts at ``i_tau[1]``, with 400 ps of input delay and -39.1 ps of slack, so the pass state may arrive until 360.9 ps, and the scheduler delivers it by 340.9 ps. That layout reads the records part's own new constraints, which take the pass state at 400 ps and the stripe events and decoder results at 1,200 ps and send the feed and the data-plane accesses by 833 ps and the reliability reads by 733 ps. The scheduler's and the block memory's budgets here follow those figures. ``syn/bfec_sc_win_rec.sdc`` in this tree is still the older file, which takes the pass state at 100 ps and leaves the stripe events and the records' outputs the unit budget, so against it the scheduler's pass state, the stripe events and the memory accesses do not add up. The commit stages' layout of their new RTL had not finished when this table was made, so every row of the commit stages lacks its routed figure. Their last layout, of ``48fc047``, delivered the queries at 1,056 ps and the marks by 728 ps and needed the stale bits by 1,828 ps.
+
+Three budget pairs do not add up, all on the commit stages' side of the tracker. ``syn/bfec_sc_win_commit.sdc`` gives the queries an output delay of 300 ps where the tracker takes them at 1,060 ps, gives the stale bits an input delay of 1,733 ps where the tracker delivers them by 1,823 ps, and leaves the marks the unit budget where the tracker takes them at 730 ps. The tracker's figures are those of the commit stages' last layout, so this loop is closed by routed figures only, and it has to be checked again on the commit stages' new layout. The commit stages' file was left as it is, because their RTL and constraints are changing at the same time.
+
+No crossing with routed figures on both sides misses. Most rows have no routed figure on one side: the syndrome store and the block memory have no layout (above), the component decoders were not laid out in this round, and the delta queues and the drain were not laid out again with their new budgets, because the layout lane was held by other layouts for the rest of this round. For these crossings the window's closure still rests on the budgets alone. The queue counts are the crossing most at risk. The last layouts of the queues and the commit stages left that path about 130 ps longer than the period (405 ps out of the queues with the unit budget on ``o_count``, and 1,747 ps from ``i_dq_count`` to the commit stages' decision registers), and the queues' budget now asks for the counts by 300 ps.
 
 Equivalence
 -----------
