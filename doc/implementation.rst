@@ -887,7 +887,7 @@ Sub-modules are laid out by ``make pnr-<module>`` with the same config and const
      - not timed
      - not timed
      - not timed
-     - stopped in global placement after 38 min 47 s with synthesis
+     - stopped in global placement after 37 min 38 s with synthesis
      - 5.4 when stopped
      - 3
    * - ``bfec_sc_win_sched`` (``make pnr-bfec_sc_win_sched``)
@@ -935,7 +935,7 @@ The syndrome store reads ``syn/bfec_sc_win_syn.sdc``. Its decoder reads arrive w
 
 The store is not laid out. ``make pnr-bfec_sc_win_syn PNR_CORES=3`` at ``33afcff`` peaked at 4.7 GB in the floorplan (4 min 31 s, with the timing repair of the netlist) and had reached 5.1 GB at the 60th iteration of global placement when we stopped it, 9 min 45 s after its start, because the small lane is meant for jobs up to 5 GB and the peak of a layout comes later, in routing. The store has no parameters, so it cannot be laid out at a reduced size without a change to its RTL. It belongs in the large lane.
 
-The block memory reads ``syn/bfec_sc_win_mem.sdc``. Its access inputs arrive with the registers that drive them, and its read buses must be through by the 833 ps at which the records part and the drain take them. Synthesized at ``e5529ba`` (4 min 15 s, 2.9 GB) it has 451,913 cells with its 224 macros and meets the clock with 8 ps by the estimate, on the path from ``i_rmw_codes`` to a macro enable. ``make pnr-bfec_sc_win_mem PNR_CORES=3`` at ``e5529ba`` took 3 min 28 s and 3.8 GB for the floorplan (a core of 913,657 um2 at 45% utilization) and 17 min 11 s for the flow's macro placement, which reported about 698,000 wires more than the channels between the macros take. It was stopped in global placement at 5.4 GB, 38 min 47 s after its start. The macro settings of ``syn/config.mk`` (halo of 2 um, the fakeram LEF and Liberty files in both corners) were taken as they are. The block memory belongs in the large lane too.
+The block memory reads ``syn/bfec_sc_win_mem.sdc``. Its access inputs arrive with the registers that drive them, and its read buses must be through by the 833 ps at which the records part and the drain take them. Synthesized at ``e5529ba`` (4 min 15 s, 2.9 GB) it has 451,913 cells with its 224 macros and meets the clock with 8 ps by the estimate, on the path from ``i_rmw_codes`` to a macro enable. ``make pnr-bfec_sc_win_mem PNR_CORES=3`` at ``e5529ba`` took 3 min 28 s and 3.8 GB for the floorplan (a core of 913,657 um2 at 45% utilization) and 17 min 11 s for the flow's macro placement, which reported about 698,000 wires more than the channels between the macros take. It was stopped in global placement at 5.4 GB, 37 min 38 s after its start, synthesis included. The macro settings of ``syn/config.mk`` (halo of 2 um, the fakeram LEF and Liberty files in both corners) were taken as they are. The block memory belongs in the large lane too.
 
 The delta queues read ``syn/bfec_sc_win_dq.sdc``. The queries come from the scheduler's issue register, and the slot through the window top's select on the slot table, at 300 ps. The pushes arrive at 1,933 ps, the latest that the commit stages' budget allows, and go straight into the input stage. The heads and counts must be out by 300 ps, where the store and the commit stages take them, and the query hits by 1,300 ps, where the tracker needs them. These budgets are newer than the layout in the table, which kept the unit budget on the pushes, heads and counts and gave the hits 300 ps. The queues have not been laid out with them yet. Every input is launched by a register on the window's clock tree, and the input stage takes the pushes straight into registers, so the inputs also get a minimum delay. Their layout used the drain's 120 ps. The part's own clock reaches its registers 126 ps after the ideal edge at BC at the earliest (205 ps at WC), so the drain's rule gives 106 ps, and the file now says 100 ps. The same routed layout timed again with 100 ps keeps 44.4 ps of hold slack at WC and 31.0 ps at BC, on a push into the input stage. One minimum delay cannot follow both corners, so hold repair still buffered the input paths at WC, where the clock arrives about 100 ps later than at BC. It inserted 24,180 buffers at the clock tree stage, where it stopped at its buffer limit, and 27,927 after global routing, and the slack check still passed.
 
