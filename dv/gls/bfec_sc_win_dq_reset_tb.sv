@@ -12,6 +12,7 @@ module bfec_sc_win_dq_reset_tb;
   dq_entry_t [BANKS-1:0][INPUTS-1:0] push;
   dq_entry_t [BANKS-1:0] wr;
   logic [BANKS-1:0][DQ_CNT_W-1:0] count;
+  logic [BANKS-1:0][DQ_CNT_W-1:0] count_next;
   logic [DECODERS-1:0] query_valid;
   logic [DECODERS-1:0] query_hit;
   logic [BANKS-1:0] wr_valid;
@@ -34,6 +35,7 @@ module bfec_sc_win_dq_reset_tb;
       .i_push(push),
       .o_wr(wr),
       .o_count(count),
+      .o_count_next(count_next),
       .i_query_valid(query_valid),
       .i_query_slot(),
       .i_query_code(),
@@ -41,17 +43,17 @@ module bfec_sc_win_dq_reset_tb;
   );
 
   // CONTROL OUTPUTS
-  // The count is the room input of the commit stages.
+  // The look-ahead count is the room input of the commit stages.
   always_comb for (int unsigned bank = 0; bank < BANKS; bank++) wr_valid[bank] = wr[bank].valid;
 
   bfec_gls_reset_check #(
-      .WIDTH(BANKS + BANKS * DQ_CNT_W + DECODERS),
-      .NAMES("wr_valid count query_hit")
+      .WIDTH(BANKS + 2 * BANKS * DQ_CNT_W + DECODERS),
+      .NAMES("wr_valid count count_next query_hit")
   ) u_check (
       .o_clk(clk),
       .o_rst_n(rst_n),
       .o_idle(idle),
-      .i_control({wr_valid, count, query_hit})
+      .i_control({wr_valid, count, count_next, query_hit})
   );
 
 endmodule

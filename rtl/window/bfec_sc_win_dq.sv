@@ -17,6 +17,7 @@ module bfec_sc_win_dq
     // oldest entry of each bank, written into the store this cycle
     output dq_entry_t [NBANKS-1:0] o_wr,
     output logic [NBANKS-1:0][$clog2(DEPTH+1)-1:0] o_count,
+    output logic [NBANKS-1:0][$clog2(DEPTH+1)-1:0] o_count_next,  // count at the start of the next cycle
 
     // is a delta for this code queued or in the input stage
     input  logic  [QUERIES-1:0] i_query_valid,
@@ -38,18 +39,23 @@ module bfec_sc_win_dq
   // entries when they work out the room of a bank. The inputs are also compared with each other
   // here, where they arrive with time to spare.
   dq_entry_t [NBANKS-1:0][INPUTS-1:0] in_r;
+  logic [NBANKS-1:0][INPUTS-1:0][INPUTS-1:0] same_nxt;
   logic [NBANKS-1:0][INPUTS-1:0][INPUTS-1:0] same_r;  // [i][i2]: input i2 < i has the target of input i
 
-  always_ff @(posedge i_clk) begin
-    in_r <= i_push;
+  always_comb begin
     for (int b = 0; b < NBANKS; b++) begin
       for (int i = 0; i < INPUTS; i++) begin
         for (int i2 = 0; i2 < INPUTS; i2++) begin
-          same_r[b][i][i2] <= i2 < i && i_push[b][i].valid && i_push[b][i2].valid
+          same_nxt[b][i][i2] = i2 < i && i_push[b][i].valid && i_push[b][i2].valid
               && i_push[b][i].slot == i_push[b][i2].slot && i_push[b][i].entry == i_push[b][i2].entry;
         end
       end
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    in_r   <= i_push;
+    same_r <= same_nxt;
     if (!i_rst_n) begin
       for (int b = 0; b < NBANKS; b++) begin
         for (int i = 0; i < INPUTS; i++) in_r[b][i].valid <= 1'b0;
@@ -159,6 +165,70 @@ module bfec_sc_win_dq
     end
   end
 
+  // COUNT LOOK-AHEAD
+  // The commit stages register the count before their decision, so the queue hands them the
+  // count of the next cycle. After this cycle's merge the next head leaves, and the pushes
+  // arriving now merge next. The targets left after that head are those of the kept entries
+  // and of every valid staged input, without the head's own, because a queue holds at most one
+  // entry per target. Nothing here waits for the merge.
+  logic [NBANKS-1:0][CNT_W-1:0] ahead_nxt;
+  logic [NBANKS-1:0][CNT_W-1:0] ahead_r;
+
+  always_comb begin
+    for (int b = 0; b < NBANKS; b++) begin
+      logic head_valid;  // head of the next cycle
+      slot_t head_slot;
+      logic [ENTRY_W-1:0] head_entry;
+      logic [INPUTS-1:0] fresh_next;
+      logic [CNT_W:0] sum;
+
+      head_valid = q_r[b][1].valid;
+      head_slot  = q_r[b][1].slot;
+      head_entry = q_r[b][1].entry;
+      if (!q_r[b][1].valid) begin
+        for (int i = INPUTS - 1; i >= 0; i--) begin
+          if (in_r[b][i].valid) begin
+            head_valid = 1'b1;
+            head_slot  = in_r[b][i].slot;
+            head_entry = in_r[b][i].entry;
+          end
+        end
+      end
+
+      for (int p = 0; p < INPUTS; p++) begin
+        logic queued;
+        queued = 1'b0;
+        for (int d = 1; d < DEPTH; d++) begin
+          if (q_r[b][d].valid && q_r[b][d].slot == i_push[b][p].slot
+              && q_r[b][d].entry == i_push[b][p].entry) begin
+            queued = 1'b1;
+          end
+        end
+        for (int i = 0; i < INPUTS; i++) begin
+          if (in_r[b][i].valid && in_r[b][i].slot == i_push[b][p].slot
+              && in_r[b][i].entry == i_push[b][p].entry) begin
+            queued = 1'b1;
+          end
+        end
+        if (head_valid && head_slot == i_push[b][p].slot && head_entry == i_push[b][p].entry) begin
+          queued = 1'b0;
+        end
+        fresh_next[p] = i_push[b][p].valid && !queued && same_nxt[b][p] == '0;
+      end
+
+      sum = (CNT_W + 1)'(ahead_r[b] == '0 ? ahead_r[b] : ahead_r[b] - 1'b1);
+      for (int p = 0; p < INPUTS; p++) sum += (CNT_W + 1)'(fresh_next[p]);
+      ahead_nxt[b] = sum > (CNT_W + 1)'(DEPTH) ? CNT_W'(DEPTH) : CNT_W'(sum);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) ahead_r <= '0;
+    else ahead_r <= ahead_nxt;
+  end
+
+  assign o_count_next = ahead_r;
+
   // QUEUED-DELTA QUERY
   // The query takes its bank by AND-OR with a one-hot decode of the code, so no code bit drives
   // the selects of a wide multiplexer.
@@ -195,6 +265,10 @@ module bfec_sc_win_dq
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) overflow == '0)
   else $error("delta queue overflow, a commit was accepted without room");
+
+  a_count_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> o_count == $past(o_count_next))
+  else $error("queue count differs from the look-ahead of the cycle before");
 
   for (genvar b = 0; b < NBANKS; b++) begin : g_assert
     for (genvar d = 1; d < DEPTH; d++) begin : g_contiguous

@@ -13,6 +13,7 @@ module dq_props
 
   dq_entry_t [0:0] wr;
   logic [0:0][$clog2(DQ_DEPTH+1)-1:0] count;
+  logic [0:0][$clog2(DQ_DEPTH+1)-1:0] count_next;
   logic [0:0] hit;
 
   bfec_sc_win_dq #(
@@ -26,6 +27,7 @@ module dq_props
       .i_push       ({i_push}),
       .o_wr         (wr),
       .o_count      (count),
+      .o_count_next (count_next),
       .i_query_valid(1'b0),
       .i_query_slot ('0),
       .i_query_code ('0),
@@ -127,6 +129,38 @@ module dq_props
   a_contiguous :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !u_dq.q_r[0][1].valid || u_dq.q_r[0][0].valid);
+
+  // The look-ahead of the cycle before is the count now.
+  logic [$clog2(DQ_DEPTH+1)-1:0] count_next_r;
+  logic count_next_known_r = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    count_next_r <= count_next[0];
+    count_next_known_r <= i_rst_n;
+  end
+
+  a_count_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !count_next_known_r || count[0] == count_next_r);
+
+  // The staged compares of two valid inputs agree with their targets. The merge relies on
+  // them, and so does the look-ahead through the count it predicts.
+  logic stage_compares_agree;
+
+  always_comb begin
+    stage_compares_agree = 1'b1;
+    for (int i = 0; i < INPUTS; i++) begin
+      for (int i2 = 0; i2 < INPUTS; i2++) begin
+        if (u_dq.in_r[0][i].valid && u_dq.in_r[0][i2].valid
+            && u_dq.same_r[0][i][i2] != (i2 < i && u_dq.in_r[0][i].slot == u_dq.in_r[0][i2].slot
+            && u_dq.in_r[0][i].entry == u_dq.in_r[0][i2].entry)) begin
+          stage_compares_agree = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_stage_compares :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_compares_agree);
 
   // The proof starts in reset.
   logic first_r = 1'b1;
