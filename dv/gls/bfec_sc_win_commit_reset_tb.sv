@@ -11,7 +11,7 @@ module bfec_sc_win_commit_reset_tb;
 
   slot_t [PASS_SETS+1:0] slot_tab;
   feed_t [DEC_LANES-1:0][LANE_CODES-1:0] feed;
-  logic [BANKS-1:0][DQ_CNT_W-1:0] dq_count;
+  logic [BANKS-1:0][DQ_CNT_W-1:0] dq_count_next;
   logic [DEC_LANES-1:0][LANE_CODES-1:0] commit;
   logic [LANE_CODES-1:0] ret_stale;
   delta_t [CROSS_DELTAS-1:0] mark;
@@ -39,7 +39,7 @@ module bfec_sc_win_commit_reset_tb;
     end
   end
 
-  assign dq_count = idle ? '0 : 'x;
+  assign dq_count_next = idle ? '0 : 'x;
 
   bfec_sc_win_commit u_dut (
       .i_clk(clk),
@@ -49,7 +49,7 @@ module bfec_sc_win_commit_reset_tb;
       .o_query_ofs(),
       .o_query_code(),
       .i_query_bit(),
-      .i_dq_count(dq_count),
+      .i_dq_count_next(dq_count_next),
       .o_commit(commit),
       .o_ret_stale(ret_stale),
       .o_ret_code(),

@@ -23,8 +23,8 @@ module bfec_sc_win_commit
     output code_t [NDEC-1:0] o_query_code,
     input  logic  [NDEC-1:0] i_query_bit,
 
-    // queue occupancy at the start of this cycle
-    input logic [NBANKS-1:0][DQ_CNT_W-1:0] i_dq_count,
+    // queue occupancy at the start of the next cycle
+    input logic [NBANKS-1:0][DQ_CNT_W-1:0] i_dq_count_next,
 
     // decisions, one per code issued LAT_COMMIT cycles ago
     output logic [NLANES-1:0][LCODES-1:0] o_commit,
@@ -341,18 +341,35 @@ module bfec_sc_win_commit
     end
   end
 
+  // QUEUE COUNT
+  // The queues hand over the count one cycle early, and it is registered here one-hot, so the
+  // decision starts from a local register and not from the queues' count decode. After reset
+  // the queues are empty.
+  logic [NBANKS-1:0][DQ_DEPTH:0] count_is_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int b = 0; b < NBANKS; b++) count_is_r[b] <= (DQ_DEPTH + 1)'(1);
+    end else begin
+      for (int b = 0; b < NBANKS; b++) begin
+        for (int n = 0; n <= DQ_DEPTH; n++) begin
+          count_is_r[b][n] <= n == DQ_DEPTH ? i_dq_count_next[b] >= DQ_CNT_W'(n)
+              : i_dq_count_next[b] == DQ_CNT_W'(n);
+        end
+      end
+    end
+  end
+
   // STAGE 3: DECISION
   // Room in a bank is what is left when this decision's inputs merge, two cycles from now. The
   // queue loses its head at the end of each of these cycles if it has one, and the inputs of
   // the last two decisions merge first, each counted as a new entry. The room is worked out
   // for every count a queue can start the cycle with, and the step with the inputs of decision
-  // c - 2 is taken a cycle ahead, so the count, which comes late from the queues, only picks
-  // one of the ready answers.
+  // c - 2 is taken a cycle ahead, so the count only picks one of the ready answers.
   logic [NBANKS-1:0][NLANES+DQ_CROSS-1:0] used;  // queue inputs this decision makes per bank
   logic [NBANKS-1:0][NLANES+DQ_CROSS:0] adding_r;  // one-hot count of the inputs of c - 1
   logic [NBANKS-1:0][DQ_DEPTH:0][DQ_DEPTH+1:1] ahead_nxt;  // [n][t]: the next merge leaves t or more
   logic [NBANKS-1:0][DQ_DEPTH:0][DQ_DEPTH+1:1] ahead_r;
-  logic [NBANKS-1:0][DQ_DEPTH:0] count_is;
   logic [NDEC-1:0][NBANKS-1:0][DQ_DEPTH:0] over_room;  // [n]: bank too full when it holds n
   logic [NDEC-1:0][NDEC-1:0] cross_hit;  // [d][d2]: a crossing delta of d2 targets the code of d
   logic [NX-1:0][PASS_SETS-1:0] mark_set;  // [k][o]: mark k lies in the slot of set j-3+o
@@ -393,9 +410,6 @@ module bfec_sc_win_commit
           end
         end
       end
-      for (int n = 0; n <= DQ_DEPTH; n++) begin
-        count_is[b][n] = n == DQ_DEPTH ? i_dq_count[b] >= DQ_CNT_W'(n) : i_dq_count[b] == DQ_CNT_W'(n);
-      end
     end
 
     // The slots of the marks and of this decision's targets are compared with every set of the
@@ -410,7 +424,7 @@ module bfec_sc_win_commit
     for (int d = 0; d < NDEC; d++) begin
       refused[d] = 1'b0;
       for (int b = 0; b < NBANKS; b++) begin
-        if (p2_over_x_r[d][b] || (count_is[b] & over_room[d][b]) != '0) begin
+        if (p2_over_x_r[d][b] || (count_is_r[b] & over_room[d][b]) != '0) begin
           refused[d] = p2_feed_r[d].cand;
         end
       end

@@ -314,6 +314,7 @@ module bfec_sc_window
   code_t [DECODERS-1:0] query_code;
   logic [DECODERS-1:0] query_bit;
   logic [BANKS-1:0][DQ_CNT_W-1:0] dq_count;
+  logic [BANKS-1:0][DQ_CNT_W-1:0] dq_count_next;
   delta_t [CROSS_DELTAS-1:0] mark;
   dq_entry_t [BANKS-1:0][DEC_LANES+DQ_CROSS-1:0] push;
   issue_t [DECODERS-1:0] issue_flat;
@@ -329,7 +330,7 @@ module bfec_sc_window
       .o_query_ofs (query_ofs),
       .o_query_code(query_code),
       .i_query_bit (query_bit),
-      .i_dq_count  (dq_count),
+      .i_dq_count_next(dq_count_next),
       .o_commit    (commit),
       .o_ret_stale (ret_stale),
       .o_ret_code  (ret_code),
@@ -367,6 +368,7 @@ module bfec_sc_window
       .i_push       (push),
       .o_wr         (dq_wr),
       .o_count      (dq_count),
+      .o_count_next (dq_count_next),
       .i_query_valid(rd_valid),
       .i_query_slot (issue_slot),
       .i_query_code (issue_code),

@@ -28,6 +28,7 @@ module commit_props
   code_t [NDEC-1:0] query_code;
   logic [NDEC-1:0] query_bit;
   logic [NBANKS-1:0][DQ_CNT_W-1:0] dq_count;
+  logic [NBANKS-1:0][DQ_CNT_W-1:0] dq_count_next;
   logic [NLANES-1:0][0:0] commit;
   logic ret_stale;
   code_t ret_code;
@@ -51,7 +52,7 @@ module commit_props
       .o_query_ofs (query_ofs),
       .o_query_code(query_code),
       .i_query_bit (query_bit),
-      .i_dq_count  (dq_count),
+      .i_dq_count_next(dq_count_next),
       .o_commit    (commit),
       .o_ret_stale (ret_stale),
       .o_ret_code  (ret_code),
@@ -89,6 +90,7 @@ module commit_props
       .i_push       (push),
       .o_wr         (wr),
       .o_count      (dq_count),
+      .o_count_next (dq_count_next),
       .i_query_valid(issue_valid),
       .i_query_slot (issue_slot),
       .i_query_code (issue_code),
@@ -316,8 +318,18 @@ module commit_props
   logic store_agrees;
   assign store_agrees = (store_r[0] ^ pending[0]) == shadow_r[0];
 
+  // The commit stages see only the look-ahead, so the count it gave must be the count now.
+  logic [NBANKS-1:0][DQ_CNT_W-1:0] count_next_r;
+  logic count_next_known_r = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    count_next_r <= dq_count_next;
+    count_next_known_r <= i_rst_n;
+  end
+
   always @(posedge i_clk) begin
     if (i_rst_n && !first_r) begin
+      if (count_next_known_r) a_count_next : assert (dq_count == count_next_r);
       a_no_overflow : assert (u_dq.overflow == '0);
       a_no_lost_update : assert (store_agrees);
       a_commit_reads_current : assert (read_stale == '0);
