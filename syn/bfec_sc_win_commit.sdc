@@ -5,8 +5,11 @@
 # Slot table: the window's own slot table register, wired straight in
 set_input_delay -max 100 -clock core_clk [get_ports {i_slot_tab*}]
 
-# Queue counts: the delta queues' valid registers through a four-entry count
-set_input_delay -max 300 -clock core_clk [get_ports {i_dq_count*}]
+# Queue counts of the next cycle: a register of the delta queues, taken here into a register.
+# Their layout delivered the decoded count at 405 ps at WC, and 45 ps are added for the wire
+# between the parts. The look-ahead leaves a register directly, without the decode that the
+# 405 ps include.
+set_input_delay -max 450 -clock core_clk [get_ports {i_dq_count_next*}]
 
 # Stale bits: this part's query registers, then the tracker's select of one bit in 2,048, then
 # one OR into the stale registers here. The capture needs little, so the bits may arrive late.
@@ -17,8 +20,10 @@ set_input_delay -max 1733 -clock core_clk [get_ports {i_query_bit*}]
 # tracker's constraints take their launch and the stale bits' capture from this part's layout.
 set_output_delay -max 300 -clock core_clk [get_ports {o_commit* o_ret_stale* o_ret_code* o_query_*}]
 
-# Pushes: straight into the delta queues' input stage
-set_output_delay -max 100 -clock core_clk [get_ports {o_push*}]
+# Pushes: into the delta queues' input stage and their count look-ahead, which needs them by
+# 1,185 ps (syn/bfec_sc_win_dq.sdc). The 943 ps hold them to 1,140 ps, the layout estimate of
+# this part, and leave 45 ps for the wire.
+set_output_delay -max 943 -clock core_clk [get_ports {o_push*}]
 
 # HOLD AT THE INPUTS
 # Every input is launched by a register on the window's clock tree: the feed by the records'
