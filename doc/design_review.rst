@@ -292,3 +292,43 @@ The register stage in front of the delta queues and the room count that came wit
      - spec
      - The note defines both columns and names the sign-off, the router's timing at both corners (``make pnr-<module>``), which has not been run for these parts.
      - none, a timing run
+
+Queue count look-ahead of the window
+------------------------------------
+
+The look-ahead that hands the commit stages the queue count a cycle early was reviewed from the requirements and the changed window note alone, before its RTL was written. The reviewer worked the look-ahead through steady traffic, a head that leaves with an equal arriving target, duplicate staged inputs, a full queue, a queue that empties and refills, a refusal and the first cycles after reset, and found it exact in each. The findings below were accepted and fixed in the note, the constraints or the proof harness.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Case worked
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - Q1
+     - The look-ahead starts at the pushes, which leave the commit stages 1,030 to 1,140 ps after the clock, but the plan timed it against the unit input budget of 833 ps while the commit stages' own budget let the pushes arrive as late as 100 ps before the edge. A look-ahead about 350 ps too slow would pass every planned run.
+     - serious
+     - Both parts budget the pushes. The commit stages hold them to 1,140 ps (output delay 943 ps in ``syn/bfec_sc_win_commit.sdc``) and the queues take them at 1,185 ps (``syn/bfec_sc_win_dq.sdc``), which leaves the look-ahead about 850 ps.
+     - ``make synth-bfec_sc_win_dq`` (slack of ``i_push`` to ``ahead_r``), ``make synth-bfec_sc_win_commit`` and ``make pnr-bfec_sc_win_commit`` (slack on ``o_push``)
+   * - Q2
+     - A property that compares the count with the look-ahead of the cycle before fails in the cycle after a one-cycle reset, when the look-ahead still holds the value from before the reset, and at the first step of a proof.
+     - minor
+     - The property is checked only in a cycle that follows a cycle out of reset, in the RTL assertion and in both harnesses.
+     - ``a_count_next`` in ``test-window-reset``, ``test-window-reset-midpass``, ``test-window-reset-commit`` and ``test-window-reset-newblock``, ``make formal-window`` (reset is a free input of the commit proof)
+   * - Q3
+     - k-induction may start from a state with two entries of one target, gaps in the valid bits or staged compares that disagree with the staged targets, where the look-ahead is wrong although no reachable state is.
+     - minor
+     - One entry per target and contiguous entries were already properties of the queue proof. The agreement of the staged compares of two valid inputs with their targets is added (``a_stage_compares``).
+     - ``make formal-window`` (queue proof, k-induction of depth 12)
+   * - Q4
+     - The note wrote the count as ``dec(count) + f`` without defining ``dec`` at a count of zero. A wrapping decrement reports 0 for a queue that will hold one entry.
+     - spec
+     - The note writes ``max(count - 1, 0)``, and the RTL saturates.
+     - ``test-window-dqprops`` (random pushes into an often empty queue, ``a_count_next`` in every cycle)
+   * - Q5
+     - ``i_dq_count_next`` has only a maximum delay, so the hold check at the fast corner could assume a late change.
+     - spec
+     - No change. The commit stages' constraints already give every input a minimum delay of 120 ps, below the earliest clock insertion of the queues, so hold is checked against an early change.
+     - ``make pnr-bfec_sc_win_commit`` (hold at BC)

@@ -224,7 +224,7 @@ The decisions and the queue update run in five stages. ``c`` is the decision cyc
    * - ``c - 2``
      - decoder results and reliability in, crossing targets and their slots, every pair of targets compared, one-hot bank of every target and own delta
    * - ``c - 1``
-     - leaders of equal targets, rank of each leader in its bank, group bit of each delta, the counts ``x`` and ``u`` as the need of each code per room value, delta values, tracker read, own-input selection per bank and lane
+     - leaders of equal targets, rank of each leader in its bank, group bit of each delta, the counts ``x`` and ``u`` as the need of each code per room value, delta values, tracker read, own-input selection per bank and lane, the queue count of the start of ``c`` registered from the queues' look-ahead
    * - ``c``
      - room for each count the queue may hold, refusal, stale rule, commit, marks for the tracker, the count ``a(b)`` of queue inputs per bank and the first room step for the next decision
    * - ``c + 1``
@@ -240,6 +240,7 @@ The two decision stages are built so that no late value drives a wide select:
 - a delta is a member of group ``g`` when the leader of its target has rank ``g``, and its bank is applied where the member bits are used,
 - ``u`` and ``x`` are kept as thermometers (bit ``t`` set when the count is at least ``t``), summed over the codes by a prefix tree, and the stage registers for each code and bank whether its need exceeds each room value from 0 to 4,
 - the room step that takes in ``a(c-2)`` is made at ``c - 1`` for every count ``n`` from 0 to 4, so decision ``c`` only adds ``a(c-1)`` and the queue count picks one of five ready answers,
+- the queue count of the start of ``c`` is held one-hot in a register of the commit stages (``count_is_r``), written at the end of ``c - 1`` from the queues' look-ahead count, so no path runs from the queues' registers into the decision,
 - the slots of the marks and of the decision's targets are compared with every set of the pass, and the set offset of a code picks a result,
 - the flip event is the sum of the position counts of the committing decodes.
 
@@ -251,6 +252,19 @@ An own input takes its slot, entry and value from registers written at ``c``, so
 - every input with every earlier input of the same bank.
 
 The compares between inputs are made when the inputs enter the input stage and are registered with them. An input is new when it hits no entry and no earlier input has its target. Its entry is the number of entries left after the head plus the number of new inputs before it, kept as a thermometer that each new input shifts by one, so the entry an input takes is one AND of two neighbouring bits. An entry that is kept takes the XOR of every input that hits it, and a new entry takes the XOR of its input and every later input with the same target. This gives exactly the queue that the one-after-another rule gives.
+
+Each queue works out in cycle ``t`` the count it will hold at the start of ``t + 2`` and registers it (``ahead_r``, port ``o_count_next``, input ``i_dq_count_next`` of the commit stages), so in cycle ``t + 1`` the port shows the count of the next cycle. The commit stages register it at the end of ``t + 1``, and decision ``t + 2`` reads exactly the count ``n(b)`` of the refusal rule below. The rule, the decisions and the cycle of every event stay as they were. Only the source of ``n(b)`` moves.
+
+The count follows from what the queue already knows in cycle ``t``. ``ahead_r`` holds the count at the start of ``t + 1``, and the merge at ``t + 1`` keeps every entry but the head and adds one entry for each new input of decision ``t - 1``, the inputs that arrive at the input stage in ``t``:
+
+- ``count(t + 2) = min(max(count(t + 1) - 1, 0) + f, 4)``, where ``f`` is the number of new inputs, since a head leaves only when there is one,
+- the targets queued after the head leaves at ``t + 1`` are those of the entries kept at ``t`` (all but the head) and of every valid input merging at ``t``, less the head of ``t + 1``,
+- that head is the first entry kept at ``t`` when there is one, and otherwise the first valid input merging at ``t``,
+- an arriving input is new when it is valid, its target is not among those queued after the head leaves, and no earlier arriving input of the bank has its target (the compare that the input stage already registers).
+
+Every term comes from the queue's registers or from the arriving inputs, and none from the merge itself. The pushes used to go straight into the input stage and now also feed these compares, so both parts budget them. The commit stages must deliver them by 1,140 ps, their layout estimate (an output delay of 943 ps), and the queues take them at 1,185 ps, which leaves the look-ahead about 850 ps. Because a queue holds at most one entry per target, the head's target is not queued again, so the set is exact. The limit of 4 keeps the sum within the count's width. A merge that would pass it is an overflow, which the refusal rule prevents and ``a_no_overflow`` checks. ``o_count`` stays as it was, for the window's assertion that a pass launches with empty queues and for the testbench.
+
+The queues assert that the count equals the look-ahead of the cycle before (``a_count_next``) in every cycle that does not follow a reset cycle, because a reset clears the queue and ``ahead_r`` together. Both proofs carry the same property. In the queue proof it rests on properties that the proof already holds (one entry per target, contiguous entries) and on one added there, that the registered compares of two valid staged inputs agree with their targets (``a_stage_compares``). In the commit-stage proof the look-ahead is the only count that the commit stages see.
 
 The input stage at ``c + 1`` was added because synthesis of the commit stages and the queues alone, each at the slow corner with its ports budgeted at 40% of the clock, showed that the two halves do not fit one cycle. The queue inputs leave the commit stages 1,030 to 1,140 ps after the clock on the layout estimate, and the merge needs about 1,350 ps from its inputs. The stage moves the queue update one cycle later than before, which the room, the tracker and the reference model follow.
 
@@ -377,10 +391,10 @@ The tracker's properties are concurrent assertions in the RTL:
 
 - every delta of a committing decode has a queue input, and no queue input carries a delta of a decode that did not commit (``a_no_partial_commit``, ``a_refused_whole``),
 - no stale decode commits, and no decode commits while a delta for its code is in a queue entry (``a_no_stale_commit``, ``a_commit_not_queued``). The proof's property of that name also covers the queue's input stage and the queue inputs of the decision of the cycle before,
-- a queue never overflows and keeps its entries contiguous (``a_no_overflow``, ``a_contiguous``),
+- a queue never overflows and keeps its entries contiguous (``a_no_overflow``, ``a_contiguous``), and its count equals the look-ahead that it gave in the cycle before (``a_count_next``),
 - every flip write goes to the tile read in the cycle before, no macro takes two accesses in a cycle, and no slot has two owners in a data-plane access (``a_flip_on_read_tile``, ``a_one_access``, ``a_one_owner``).
 
-``make formal-window`` proves the lost-update freedom of a delta queue with SymbiYosys by k-induction of depth 12 (``smtbmc`` with Yices), which makes the proof unbounded: with four target codes and the room condition that the commit stage guarantees, the store plus the entries pending in the queue and its input stage always equals the XOR of every delta pushed, each target has at most one entry, and the queue never overflows. Values are restricted to one bit, which stands for all 33 because the queue never looks at them. The same harness runs in the simulator with random deltas (``test-window-dqprops``).
+``make formal-window`` proves the lost-update freedom of a delta queue with SymbiYosys by k-induction of depth 12 (``smtbmc`` with Yices), which makes the proof unbounded: with four target codes and the room condition that the commit stage guarantees, the store plus the entries pending in the queue and its input stage always equals the XOR of every delta pushed, each target has at most one entry, the queue never overflows, and the count equals the look-ahead of the cycle before. Values are restricted to one bit, which stands for all 33 because the queue never looks at them. The same harness runs in the simulator with random deltas (``test-window-dqprops``).
 
 A second proof covers the commit stages. The harness holds ``bfec_sc_win_commit``, ``bfec_sc_win_track`` and ``bfec_sc_win_dq`` at a small size (two banks, two decoders of one code each, set by module parameters whose defaults are the full size) and a model of the syndrome store for one code chosen freely at the start (``anyconst``), which stands for every code. Issues and decoder results are free inputs, limited to what the schedule can produce: one code per decoder and cycle, the two lanes on different sets. The delay from issue to the first commit stage is cut to a few cycles, which the tracker does not depend on. A code is not issued again in the four cycles after an issue of it, so the earliest reissue comes two cycles after the previous decision, when that decision's own delta is in the queue's input stage and the read's query finds it. The schedule waits far longer. It proves:
 
