@@ -296,7 +296,7 @@ The register stage in front of the delta queues and the room count that came wit
 Queue count look-ahead of the window
 ------------------------------------
 
-The look-ahead that hands the commit stages the queue count a cycle early was reviewed from the requirements and the changed window note alone, before its RTL was written. The reviewer worked the look-ahead through steady traffic, a head that leaves with an equal arriving target, duplicate staged inputs, a full queue, a queue that empties and refills, a refusal and the first cycles after reset, and found it exact in each. The findings below were accepted and fixed in the note, the constraints or the proof harness.
+The look-ahead that hands the commit stages the queue count a cycle early was reviewed from the requirements and the changed window note alone, before its RTL was written. The reviewer worked the look-ahead through steady traffic, a head that leaves with an equal arriving target, duplicate staged inputs, a full queue, a queue that empties and refills, a refusal and the first cycles after reset, and found it exact in each. Every finding was accepted. Three were fixed in the note, the constraints or the proof harness, and two needed no change, for the reasons given.
 
 .. list-table::
    :header-rows: 1
@@ -320,7 +320,7 @@ The look-ahead that hands the commit stages the queue count a cycle early was re
    * - Q3
      - k-induction may start from a state with two entries of one target, gaps in the valid bits or staged compares that disagree with the staged targets, where the look-ahead is wrong although no reachable state is.
      - minor
-     - One entry per target and contiguous entries were already properties of the queue proof. The agreement of the staged compares of two valid inputs with their targets is added (``a_stage_compares``).
+     - No change. One entry per target and contiguous entries are already properties of the queue proof, and the induction closes with them. A property that the staged compares of two valid inputs agree with their targets was tried as a further lemma. The induction does not need it, and the proof took 20 min with it against 11 min without it on the shared machine, so it was left out.
      - ``make formal-window`` (queue proof, k-induction of depth 12)
    * - Q4
      - The note wrote the count as ``dec(count) + f`` without defining ``dec`` at a count of zero. A wrapping decrement reports 0 for a queue that will hold one entry.

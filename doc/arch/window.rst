@@ -264,7 +264,7 @@ The count follows from what the queue already knows in cycle ``t``. ``ahead_r`` 
 
 Every term comes from the queue's registers or from the arriving inputs, and none from the merge itself. The pushes used to go straight into the input stage and now also feed these compares, so both parts budget them. The commit stages must deliver them by 1,140 ps, their layout estimate (an output delay of 943 ps), and the queues take them at 1,185 ps, which leaves the look-ahead about 850 ps. Because a queue holds at most one entry per target, the head's target is not queued again, so the set is exact. The limit of 4 keeps the sum within the count's width. A merge that would pass it is an overflow, which the refusal rule prevents and ``a_no_overflow`` checks. ``o_count`` stays as it was, for the window's assertion that a pass launches with empty queues and for the testbench.
 
-The queues assert that the count equals the look-ahead of the cycle before (``a_count_next``) in every cycle that does not follow a reset cycle, because a reset clears the queue and ``ahead_r`` together. Both proofs carry the same property. In the queue proof it rests on properties that the proof already holds (one entry per target, contiguous entries) and on one added there, that the registered compares of two valid staged inputs agree with their targets (``a_stage_compares``). In the commit-stage proof the look-ahead is the only count that the commit stages see.
+The queues assert that the count equals the look-ahead of the cycle before (``a_count_next``) in every cycle that does not follow a reset cycle, because a reset clears the queue and ``ahead_r`` together. Both proofs carry the same property. In the queue proof the induction closes on it together with the properties the proof already holds (one entry per target, contiguous entries). In the commit-stage proof the look-ahead is the only count that the commit stages see.
 
 The input stage at ``c + 1`` was added because synthesis of the commit stages and the queues alone, each at the slow corner with its ports budgeted at 40% of the clock, showed that the two halves do not fit one cycle. The queue inputs leave the commit stages 1,030 to 1,140 ps after the clock on the layout estimate, and the merge needs about 1,350 ps from its inputs. The stage moves the queue update one cycle later than before, which the room, the tracker and the reference model follow.
 

@@ -142,26 +142,6 @@ module dq_props
   a_count_next :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !count_next_known_r || count[0] == count_next_r);
 
-  // The staged compares of two valid inputs agree with their targets. The merge relies on
-  // them, and so does the look-ahead through the count it predicts.
-  logic stage_compares_agree;
-
-  always_comb begin
-    stage_compares_agree = 1'b1;
-    for (int i = 0; i < INPUTS; i++) begin
-      for (int i2 = 0; i2 < INPUTS; i2++) begin
-        if (u_dq.in_r[0][i].valid && u_dq.in_r[0][i2].valid
-            && u_dq.same_r[0][i][i2] != (i2 < i && u_dq.in_r[0][i].slot == u_dq.in_r[0][i2].slot
-            && u_dq.in_r[0][i].entry == u_dq.in_r[0][i2].entry)) begin
-          stage_compares_agree = 1'b0;
-        end
-      end
-    end
-  end
-
-  a_stage_compares :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_compares_agree);
-
   // The proof starts in reset.
   logic first_r = 1'b1;
   always_ff @(posedge i_clk) first_r <= 1'b0;
