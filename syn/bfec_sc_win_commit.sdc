@@ -20,10 +20,10 @@ set_input_delay -max 1733 -clock core_clk [get_ports {i_query_bit*}]
 # tracker's constraints take their launch and the stale bits' capture from this part's layout.
 set_output_delay -max 300 -clock core_clk [get_ports {o_commit* o_ret_stale* o_ret_code* o_query_*}]
 
-# Pushes: into the delta queues' input stage and their count look-ahead, which needs them by
-# 1,185 ps (syn/bfec_sc_win_dq.sdc). The 943 ps hold them to 1,140 ps, the layout estimate of
-# this part, and leave 45 ps for the wire.
-set_output_delay -max 943 -clock core_clk [get_ports {o_push*}]
+# Pushes: into the delta queues' input stage and their count look-ahead, which takes them at
+# 1,285 ps (syn/bfec_sc_win_dq.sdc). The 843 ps hold them to 1,240 ps and leave 45 ps for the
+# wire. Synthesis estimated the crossing XOR into o_push at about 1,190 ps.
+set_output_delay -max 843 -clock core_clk [get_ports {o_push*}]
 
 # HOLD AT THE INPUTS
 # Every input is launched by a register on the window's clock tree: the feed by the records'

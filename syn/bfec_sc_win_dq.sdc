@@ -5,9 +5,9 @@
 # by the issue offset
 set_input_delay -max 300 -clock core_clk [get_ports {i_query_*}]
 
-# Pushes: the commit stages deliver them by 1,140 ps (their output budget of 943 ps), and 45 ps
+# Pushes: the commit stages deliver them by 1,240 ps (their output budget of 843 ps), and 45 ps
 # are added for the wire. Besides the input stage they feed the count look-ahead.
-set_input_delay -max 1185 -clock core_clk [get_ports {i_push*}]
+set_input_delay -max 1285 -clock core_clk [get_ports {i_push*}]
 
 # Query hits: into the tracker's stale bits, gated by the decoded issue position
 set_output_delay -max 300 -clock core_clk [get_ports {o_query_hit*}]
