@@ -262,7 +262,7 @@ The count follows from what the queue already knows in cycle ``t``. ``ahead_r`` 
 - that head is the first entry kept at ``t`` when there is one, and otherwise the first valid input merging at ``t``,
 - an arriving input is new when it is valid, its target is not among those queued after the head leaves, and no earlier arriving input of the bank has its target (the compare that the input stage already registers).
 
-Every term comes from the queue's registers or from the arriving inputs, and none from the merge itself. The pushes used to go straight into the input stage and now also feed these compares, so both parts budget them. The commit stages must deliver them by 1,140 ps, their layout estimate (an output delay of 943 ps), and the queues take them at 1,185 ps, which leaves the look-ahead about 850 ps. Because a queue holds at most one entry per target, the head's target is not queued again, so the set is exact. The limit of 4 keeps the sum within the count's width. A merge that would pass it is an overflow, which the refusal rule prevents and ``a_no_overflow`` checks. ``o_count`` stays as it was, for the window's assertion that a pass launches with empty queues and for the testbench.
+Every term comes from the queue's registers or from the arriving inputs, and none from the merge itself. The pushes used to go straight into the input stage and now also feed these compares, so both parts budget them. The commit stages must deliver them by 1,240 ps (an output delay of 843 ps), and the queues take them at 1,285 ps, which leaves the look-ahead about 750 ps. Because a queue holds at most one entry per target, the head's target is not queued again, so the set is exact. The limit of 4 keeps the sum within the count's width. A merge that would pass it is an overflow, which the refusal rule prevents and ``a_no_overflow`` checks. ``o_count`` stays as it was, for the window's assertion that a pass launches with empty queues and for the testbench.
 
 The queues assert that the count equals the look-ahead of the cycle before (``a_count_next``) in every cycle that does not follow a reset cycle, because a reset clears the queue and ``ahead_r`` together. Both proofs carry the same property. In the queue proof the induction closes on it together with the properties the proof already holds (one entry per target, contiguous entries). In the commit-stage proof the look-ahead is the only count that the commit stages see.
 
