@@ -405,7 +405,7 @@ A second proof covers the commit stages. The harness holds ``bfec_sc_win_commit`
 
 Reset is a free input after the first cycle, so the proof also covers a reset of one cycle in the middle of traffic. The six slots are fixed to 0 to 5, which loses nothing because slots are only compared.
 
-``make formal-window`` runs this proof bounded at 8 cycles from reset (``smtbmc`` with yices, about 2.5 minutes). Property-directed reachability (the ``prove`` task of ``commit.sby``, kept for longer runs) did not close in 33 minutes on a loaded machine, and a depth of 9 took more than 8 minutes. Eight cycles take the decision of the first issues through the input stage and the merge to the store. They do not reach a read that meets a delta in the input stage, which needs 10, so ``test-window-staged`` covers that case in simulation, nor a decision against a queue already full.
+``make formal-window`` runs this proof bounded at 8 cycles from reset (``smtbmc`` with yices). The whole target took 9 min 41 s on the shared machine, of which the commit-stage proof took 25 s and the queue proof the rest. Property-directed reachability (the ``prove`` task of ``commit.sby``, kept for longer runs) did not close in 33 minutes on a loaded machine. Eight cycles take the decision of the first issues through the input stage and the merge to the store. They do not reach a read that meets a delta in the input stage, which needs 10, nor a code issued again two cycles after its decision, which needs 11, nor a decision against a queue already full. A run to 11 cycles (the ``bmc`` task with its depth set to 11) passed in 37 min 35 s on the shared machine, where the harness before the queues' count look-ahead took 21 min 23 s. That is too long for CI, so the depth stays at 8, and ``test-window-staged`` and ``test-window-stale-edges`` cover those cases in simulation.
 
 Each property is written once as an immediate assertion for the proof and once as concurrent SVA in ``dv/formal/window/commit_sva.sv`` (``a_sva_no_overflow``, ``a_sva_no_lost_update``, ``a_sva_commit_reads_current``, ``a_sva_commit_not_queued``). It is bound into the window and runs in every window bench case, with a reference that keeps, per code, the XOR of accepted deltas not yet written and the cycle of its last write. Two mutants applied to a copy were caught: dropping one input's XOR into a queued entry (``test-window-burst``) and leaving the input stage out of the read query (``test-window-staged``, which the other window cases and the bounded proof miss).
 
