@@ -332,3 +332,43 @@ The change that registers the feed of the records part one cycle early, with its
      - spec
      - The note states that ``q_last`` is at least 63 through a pass and changes only at a pass start and at ``τ = 192`` to ``197``, and gives ``τ = 222``. Both facts are asserted.
      - ``a_q_last_range`` and ``a_q_last_steady`` in every window case
+
+Queue count look-ahead of the window
+------------------------------------
+
+The look-ahead that hands the commit stages the queue count a cycle early was reviewed from the requirements and the changed window note alone, before its RTL was written. The reviewer worked the look-ahead through steady traffic, a head that leaves with an equal arriving target, duplicate staged inputs, a full queue, a queue that empties and refills, a refusal and the first cycles after reset, and found it exact in each. Every finding was accepted. Three were fixed in the note, the constraints or the proof harness, and two needed no change, for the reasons given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Case worked
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - Q1
+     - The look-ahead starts at the pushes, which leave the commit stages 1,030 to 1,140 ps after the clock, but the plan timed it against the unit input budget of 833 ps while the commit stages' own budget let the pushes arrive as late as 100 ps before the edge. A look-ahead about 350 ps too slow would pass every planned run.
+     - serious
+     - Both parts budget the pushes. The commit stages hold them to 1,240 ps (output delay 843 ps in ``syn/bfec_sc_win_commit.sdc``) and the queues take them at 1,285 ps (``syn/bfec_sc_win_dq.sdc``), which leaves the look-ahead about 750 ps. The review proposed 1,140 ps, the older layout estimate, but synthesis of the changed commit stages put the crossing XOR into the pushes at about 1,190 ps, so 100 ps were moved to the commit side.
+     - ``make synth-bfec_sc_win_dq`` (slack of ``i_push`` to ``ahead_r``), ``make synth-bfec_sc_win_commit`` and ``make pnr-bfec_sc_win_commit`` (slack on ``o_push``)
+   * - Q2
+     - A property that compares the count with the look-ahead of the cycle before fails in the cycle after a one-cycle reset, when the look-ahead still holds the value from before the reset, and at the first step of a proof.
+     - minor
+     - The property is checked only in a cycle that follows a cycle out of reset, in the RTL assertion and in both harnesses.
+     - ``a_count_next`` in ``test-window-reset``, ``test-window-reset-midpass``, ``test-window-reset-commit`` and ``test-window-reset-newblock``, ``make formal-window`` (reset is a free input of the commit proof)
+   * - Q3
+     - k-induction may start from a state with two entries of one target, gaps in the valid bits or staged compares that disagree with the staged targets, where the look-ahead is wrong although no reachable state is.
+     - minor
+     - No change. One entry per target and contiguous entries are already properties of the queue proof, and the induction closes with them. A property that the staged compares of two valid inputs agree with their targets was tried as a further lemma. The induction does not need it, and the proof took 20 min with it against 11 min without it on the shared machine, so it was left out.
+     - ``make formal-window`` (queue proof, k-induction of depth 12)
+   * - Q4
+     - The note wrote the count as ``dec(count) + f`` without defining ``dec`` at a count of zero. A wrapping decrement reports 0 for a queue that will hold one entry.
+     - spec
+     - The note writes ``max(count - 1, 0)``, and the RTL saturates.
+     - ``test-window-dqprops`` (random pushes into an often empty queue, ``a_count_next`` in every cycle)
+   * - Q5
+     - ``i_dq_count_next`` has only a maximum delay, so the hold check at the fast corner could assume a late change.
+     - spec
+     - No change. The commit stages' constraints already give every input a minimum delay of 120 ps, below the earliest clock insertion of the queues, so hold is checked against an early change.
+     - ``make pnr-bfec_sc_win_commit`` (hold at BC)

@@ -5,16 +5,20 @@
 # by the issue offset
 set_input_delay -max 300 -clock core_clk [get_ports {i_query_*}]
 
-# Pushes: the commit stages deliver them 100 ps before the edge (bfec_sc_win_commit.sdc),
-# straight into the input stage here
-set_input_delay -max 1933 -clock core_clk [get_ports {i_push*}]
+# Pushes: the commit stages deliver them by 1,240 ps (their output budget of 843 ps), and 45 ps
+# are added for the wire. Besides the input stage they feed the count look-ahead.
+set_input_delay -max 1285 -clock core_clk [get_ports {i_push*}]
 
 # Query hits: the tracker needs them by 1,300 ps for its stale bits (bfec_sc_win_track.sdc)
 set_output_delay -max 733 -clock core_clk [get_ports {o_query_hit*}]
 
-# Head entries and counts: the store and the commit stages take them at 300 ps, the heads
-# straight from the queue registers and the counts through a four-entry count
+# Head entries and counts: the store takes the heads at 300 ps straight from the queue
+# registers, and the count of this cycle goes to the window top through a four-entry count
 set_output_delay -max 1733 -clock core_clk [get_ports {o_wr* o_count*}]
+
+# Count of the next cycle, set after the line above: straight from the look-ahead register,
+# taken by the commit stages at 450 ps (bfec_sc_win_commit.sdc)
+set_output_delay -max 1583 -clock core_clk [get_ports {o_count_next*}]
 
 # HOLD AT THE INPUTS
 # Every input is launched by a register on the window's clock tree: the pushes by the commit

@@ -13,6 +13,7 @@ module dq_props
 
   dq_entry_t [0:0] wr;
   logic [0:0][$clog2(DQ_DEPTH+1)-1:0] count;
+  logic [0:0][$clog2(DQ_DEPTH+1)-1:0] count_next;
   logic [0:0] hit;
 
   bfec_sc_win_dq #(
@@ -26,6 +27,7 @@ module dq_props
       .i_push       ({i_push}),
       .o_wr         (wr),
       .o_count      (count),
+      .o_count_next (count_next),
       .i_query_valid(1'b0),
       .i_query_slot ('0),
       .i_query_code ('0),
@@ -127,6 +129,18 @@ module dq_props
   a_contiguous :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !u_dq.q_r[0][1].valid || u_dq.q_r[0][0].valid);
+
+  // The look-ahead of the cycle before is the count now.
+  logic [$clog2(DQ_DEPTH+1)-1:0] count_next_r;
+  logic count_next_known_r = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    count_next_r <= count_next[0];
+    count_next_known_r <= i_rst_n;
+  end
+
+  a_count_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !count_next_known_r || count[0] == count_next_r);
 
   // The proof starts in reset.
   logic first_r = 1'b1;
