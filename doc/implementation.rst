@@ -742,19 +742,19 @@ Sub-modules are laid out by ``make pnr-<module>`` with the same config and const
      - 6
    * - ``bfec_sc_win_commit``
      - full, ``syn/bfec_sc_win_commit.sdc``
-     - ``edc7dec``
-     - 276.7 x 276.7
-     - 695,147
-     - 330,309
+     - ``93df988``
+     - 279.8 x 279.8
+     - 684,882
+     - 336,696
      - 0
      - 0
-     - 94.8
-     - 43.9
-     - 250.4
-     - 11.8
-     - 23 min 17 s with equivalence
-     - 4.8
-     - 6
+     - 24.4
+     - 35.7
+     - 257.1
+     - 10.8
+     - 28 min 24 s with synthesis and equivalence
+     - 5.1
+     - 3
    * - ``bfec_sc_win_track``
      - full, ``syn/bfec_sc_win_track.sdc`` with the unit minimum delay
      - ``346debc``
@@ -871,7 +871,9 @@ The scheduler keeps the unit budget on every port. Its outputs leave registers, 
 
 The delta queues read ``syn/bfec_sc_win_dq.sdc``. The queries come from the scheduler's issue register, the slot through the window top's select on the slot table, and the hits go into the tracker's stale bits, so each side keeps 300 ps. Every input is launched by a register on the window's clock tree, and the input stage takes the pushes straight into registers, so the inputs also get a minimum delay. Their layout used the drain's 120 ps. The part's own clock reaches its registers 126 ps after the ideal edge at BC at the earliest (205 ps at WC), so the drain's rule gives 106 ps, and the file now says 100 ps. The same routed layout timed again with 100 ps keeps 44.4 ps of hold slack at WC and 31.0 ps at BC, on a push into the input stage. One minimum delay cannot follow both corners, so hold repair still buffered the input paths at WC, where the clock arrives about 100 ps later than at BC. It inserted 24,180 buffers at the clock tree stage, where it stopped at its buffer limit, and 27,927 after global routing, and the slack check still passed.
 
-The commit stages read ``syn/bfec_sc_win_commit.sdc``. Its stale-bit inputs used to have 300 ps, which no tracker can meet, because the query path starts at the commit stages' own query registers and passes the tracker's select of one bit in 2,048. They now arrive at 1,733 ps and go through one OR into the stale registers. That capture is the worst setup path at WC, with 94.8 ps to spare. The inputs keep the drain's minimum delay of 120 ps, below the 144 ps that the part's earliest insertion (164 ps at BC) would allow. Hold repair inserted 8,496 buffers at the clock tree stage and 3,928 after global routing, and the worst hold paths left are register to register between stages (``p2_value_r`` to ``u_value_r``, 11.8 ps at BC). At 4.8 GB this layout used more than the 4 GB that the small lane allows for. A layout of the commit stages from the RTL of ``d2e80f0`` (``0e22796``) stopped at its final report, when the disk was full, and was not run again.
+The commit stages read ``syn/bfec_sc_win_commit.sdc``. The stale bits arrive at 1,733 ps, because the query path starts at the commit stages' own query registers and passes the tracker's select of one bit in 2,048, and go through one OR into the stale registers. Since ``ac4f423`` the queue count is registered one-hot before the decision, loaded from a count that the queues work out a cycle ahead (window note, section "Commit stages"). Its input ``i_dq_count_next`` is budgeted at 450 ps, the 405 ps at which the queues' layout delivered their decoded count at WC plus 45 ps of wire, and it ends at that register. The pushes now also feed the queues' look-ahead, so they must leave by 1,240 ps (an output delay of 843 ps). With 943 ps, synthesis estimated a miss of 46 ps on the XOR of the crossing values into ``o_push``, and with 843 ps it met by 8 ps (``make synth-bfec_sc_win_commit``, 269,995 cells and 14,939 flops, 1 min 35 s, 1.3 GB). The inputs keep the drain's minimum delay of 120 ps. Since ``i_slot_tab`` has a maximum delay of 100 ps, below that minimum, the timer swaps the two on its 18 bits and warns.
+
+The layout of ``93df988`` (``make pnr-bfec_sc_win_commit PNR_CORES=3`` in the small lane, beside other layouts) meets both corners with no unrouted net and no router DRC violation. The worst setup path at WC is now a push, from ``u_x_commit_r`` to ``o_push[1371]`` with 24.4 ps to spare, and the worst hold path is register to register (``p2_own_sel_r`` to ``u_own_sel_r``, 10.8 ps at BC). Hold repair inserted 7,682 buffers at the clock tree stage. The layout took 23 min 35 s from the netlist to the corner report and peaked at 5.1 GB in detailed routing, just above the 5 GB of the small lane. The routed netlist was proved equal to its RTL in 3 min 11 s, and it leaves reset with every control output known in all 33 checks (``make gls-reset-routed-bfec_sc_win_commit``), as does the synthesized netlist (``make gls-reset-bfec_sc_win_commit``). On the routed design the count input reaches ``count_is_r`` at 1,138 ps at WC, most of it hold buffers behind the 450 ps budget, with 1,141 ps to spare, and the pushes leave by 1,166 ps. The time that the part uses on each port that meets another part is in ``reports/asap7/bfec_sc_win_commit/base/port_<corner>_<port>.rpt`` of the layout folder, written by ``syn/report_ports.tcl`` on the routed design.
 
 The check-node unit gave the same figures on the RTL of ``48fc047`` as on that of ``da9d0d1``, and its netlist has the same 4,522 cells and 652 flops, so the odd tree node changed no gate count. The layer stage now registers its messages inside the stage. Its netlist has 75,154 cells and 11,456 flops against 73,655 and 10,944 at ``da9d0d1``, and its setup slack at WC grew from 126.5 to 428.6 ps, with the worst path from ``i_post`` into a check-node register.
 
@@ -887,9 +889,9 @@ Units not laid out whole
 We do not lay out ``bfec_ldpc_dec`` (1,775,709 cells) or ``bfec_sc_window`` (2,190,336 cells and 224 macros) whole. ``bfec_handoff``, with 376,525 cells, took 30 minutes and 6.1 GB on 6 cores at ``48fc047``. At the same memory for each cell the inner decoder would need about 29 GB and the window more, against 24 GB on a shared machine, and at the same time for each cell the inner decoder alone would take over two hours. Their parts are laid out alone instead (see the table above):
 
 - Inner decoder: one check-node unit (``bfec_ldpc_cnu``, 4,522 cells) and one layer stage of one codeword (``bfec_ldpc_layer`` with ``LAYER=0``, 75,154 cells), each at ``48fc047`` and before at ``da9d0d1``. Not laid out this round: ``bfec_ldpc_codeword``, a large-lane job.
-- Window: the scheduler (6,197 cells), delta queues (100,866) and commit stages (264,519) with the RTL of ``48fc047``, the tracker (144,769) with the RTL of ``d2e80f0``, which is that of ``48fc047`` for the tracker, and the drain (65,533) at ``325ef47``. Laid out but not closed: the records part (129,015 cells at ``d2e80f0``), whose second layout misses setup at WC by 155.4 ps (above). Not laid out this round: the syndrome store (694,140 cells) and the block memory (453,808 cells at ``64006b1``, 224 macros), which belong to the large lane, and the window top. The commit stages' layout predates the event-register change of ``4beddbc``.
+- Window: the scheduler (6,197 cells) and delta queues (100,866) with the RTL of ``48fc047``, the commit stages (269,995) at ``93df988``, the tracker (144,769) with the RTL of ``d2e80f0``, which is that of ``48fc047`` for the tracker, and the drain (65,533) at ``325ef47``. Laid out but not closed: the records part (129,015 cells at ``d2e80f0``), whose second layout misses setup at WC by 155.4 ps (above). Not laid out this round: the syndrome store (694,140 cells) and the block memory (453,808 cells at ``64006b1``, 224 macros), which belong to the large lane, and the window top.
 
-Every part listed but the records part met setup and hold at both corners, with no unrouted net and no router DRC violation, and was proved equal to its RTL. A part alone is timed against its own clock tree and its neighbours' budgets, so the window's paths between parts are closed only as far as those budgets hold. One does not. The delta queue counts leave the queues' valid registers 405 ps after their clock at WC (the queues' layout, with the unit budget on ``o_count``), and the commit stages take 1,747 ps from ``i_dq_count`` to their decision registers (their layout, which assumes the counts 300 ps after the edge). With setup and the 50 ps uncertainty the path between the two layouts is about 130 ps longer than the period, before the wire between the parts. The queues used their loose output budget for small buffers, so a tighter ``o_count`` budget for the queues would win back part of it, and this has not been tried.
+Every part listed but the records part met setup and hold at both corners, with no unrouted net and no router DRC violation, and was proved equal to its RTL. A part alone is timed against its own clock tree and its neighbours' budgets, so the window's paths between parts are closed only as far as those budgets hold. The queue count no longer crosses from the delta queues into the commit decision within a cycle, because the commit stages register a count that the queues work out one cycle ahead (see the commit stages above). The pushes feed that look-ahead instead, budgeted at 1,240 ps out of the commit stages, which their layout of ``93df988`` meets, and at 1,285 ps into the queues, whose layout predates the look-ahead.
 
 Equivalence
 -----------
@@ -1223,9 +1225,9 @@ For the window parts the cycles are the four reset cycles and 16 checked cycles 
 
 ``75b9657`` is this branch with the window changes of ``d2e80f0`` merged, and the syndrome store, the check-node unit and the layer stage were not synthesized again for it. At ``48fc047`` the commit stages failed one check, synthesized and routed. In the first cycle after the one-cycle reset, bits of ``o_ev_refused`` were unknown (two in the synthesized netlist, one in the routed one), while every other check passed. The RTL gave zero in the same bench, as the window note requires from the cycle after the reset cycle, and a reset of two cycles cleared the netlist as well. A two-state run of the netlist with random start states and random known inputs gave zero events in that cycle after each of 300 one-cycle resets, so we took it for pessimism of four-state simulation rather than a fault. Probing the netlist between the reset edge and the next one showed where it came from. The second-stage need counts and over-limit bits (``p2_need_r``, ``p2_over_x_r``) are cleared in the netlist by a first-stage condition rather than by the reset, and that condition still came from before the reset, so they stayed unknown. So did the stage registers that are not reset (``p2_stale_r``, ``p2_cross_code_r``, ``p2_mark_code_r``), and the netlist's refusal count did not mask them by the candidate bits that the reset cleared. An ``if`` with an unknown condition takes its else branch in RTL simulation, which would hide the same unknown there.
 
-Commit ``4beddbc`` of the window holds the four event registers at zero in the cycle after a reset as well, so the unknown stage-2 registers no longer reach them in the first decision after it. The commit stages synthesized at ``75b9657`` pass all 33 checks. The routed commit stages describe ``48fc047`` and must be laid out again to show the change on a routed netlist. Until then ``make pnr-bfec_sc_win_commit`` of that layout would end on the reset check after the equivalence check.
+Commit ``4beddbc`` of the window holds the four event registers at zero in the cycle after a reset as well, so the unknown stage-2 registers no longer reach them in the first decision after it. The commit stages synthesized at ``75b9657`` pass all 33 checks, and so do the synthesized and routed commit stages of ``93df988``.
 
-The routed schedule, delta queues, commit stages, check-node unit and layer stage are layouts of ``make pnr-<module>`` from the RTL of ``48fc047`` in another build (the queues and commit stages with the port budgets of ``ea392cb`` and ``edc7dec``), and the tracker one from ``d2e80f0``, whose tracker RTL is that of ``48fc047``. All met both corners and were proved equal to their RTL. The records part was routed from ``d2e80f0`` too, with no unrouted net and no router DRC violation, but it misses setup at the slow corner by 155.4 ps, so its equivalence check was not run. Its reset check does not depend on timing. They were checked in place with ``GLS_PNR_BUILD``. The layout folder of the drain's second attempt (``a83832a``, drain RTL as in ``325ef47`` and ``48fc047``) no longer holds ``6_final.v``, but the equivalence step's copy of it (``eq/in/net.v``) was kept. That copy was placed where ``GLS_PNR_BUILD`` expects the routed netlist and checked. The other parts have not been laid out. Every netlist here is well under a million cells and ran outside the large lane.
+The routed schedule, delta queues, check-node unit and layer stage are layouts of ``make pnr-<module>`` from the RTL of ``48fc047`` in another build (the queues with the port budgets of that time), the tracker one from ``d2e80f0``, whose tracker RTL is that of ``48fc047``, and the commit stages one from ``93df988``, checked in its own build. All met both corners and were proved equal to their RTL. The records part was routed from ``d2e80f0`` too, with no unrouted net and no router DRC violation, but it misses setup at the slow corner by 155.4 ps, so its equivalence check was not run. Its reset check does not depend on timing. They were checked in place with ``GLS_PNR_BUILD``. The layout folder of the drain's second attempt (``a83832a``, drain RTL as in ``325ef47`` and ``48fc047``) no longer holds ``6_final.v``, but the equivalence step's copy of it (``eq/in/net.v``) was kept. That copy was placed where ``GLS_PNR_BUILD`` expects the routed netlist and checked. The other parts have not been laid out. Every netlist here is well under a million cells and ran outside the large lane.
 
 To show that each bench can fail, a copy of each synthesized netlist (the window parts at ``75b9657``, the syndrome store and decoder modules at ``48fc047``) had one register's reset tied off: the reset input of the gate in front of each flop of that register was tied to its inactive value. The decoder modules have no reset, so there one register was kept from loading instead. These are deliberate test bugs, and the copies are not committed.
 
@@ -1402,10 +1404,10 @@ Not run
 
 - A third layout of ``bfec_framer``, with the configuration copies loaded without a reset, which would take ``i_rst_n`` off the three paths that miss in the second attempt.
 - The equivalence check of the routed ``bfec_framer`` (``make eq-bfec_framer``), stopped without a verdict after 14 min 30 s.
-- Layout of ``bfec_ldpc_dec`` and ``bfec_sc_window`` whole, and of ``bfec_ldpc_codeword``, the syndrome store, the block memory and the window top (see Units not laid out whole), a third layout of the records part, and a layout of the commit stages with the event-register change of ``4beddbc`` (it stopped on a full disk).
+- Layout of ``bfec_ldpc_dec`` and ``bfec_sc_window`` whole, and of ``bfec_ldpc_codeword``, the syndrome store, the block memory and the window top (see Units not laid out whole), and a third layout of the records part.
 - ``bfec_rx_out`` again. Its layout describes ``202d781``, and since then only constants of ``bfec_pkg`` have changed among its sources.
 - Equivalence of any netlist of ``make synth`` before layout. The full design is not checked for equivalence as a whole.
-- The reset check on the routed syndrome store and block memory, which have not been laid out, and on a routed commit stage with the event change of ``4beddbc``.
+- The reset check on the routed syndrome store and block memory, which have not been laid out.
 - A reset check of ``bfec_sc_win_mem``, which has no control output, and the known-output check of ``bfec_ldpc_codeword``, which was not synthesized.
 - A timing of the linked design with its large nets buffered. The negative paths between units above are therefore judged by where they lose their time, not by a closed figure.
 - A gate-level run of any top-level case other than the noise-free one.
