@@ -311,7 +311,7 @@ The look-ahead that hands the commit stages the queue count a cycle early was re
      - The look-ahead starts at the pushes, which leave the commit stages 1,030 to 1,140 ps after the clock, but the plan timed it against the unit input budget of 833 ps while the commit stages' own budget let the pushes arrive as late as 100 ps before the edge. A look-ahead about 350 ps too slow would pass every planned run.
      - serious
      - Both parts budget the pushes. The commit stages hold them to 1,240 ps (output delay 843 ps in ``syn/bfec_sc_win_commit.sdc``) and the queues take them at 1,285 ps (``syn/bfec_sc_win_dq.sdc``), which leaves the look-ahead about 750 ps. The review proposed 1,140 ps, the older layout estimate, but synthesis of the changed commit stages put the crossing XOR into the pushes at about 1,190 ps, so 100 ps were moved to the commit side.
-     - ``make synth-bfec_sc_win_dq`` (slack of ``i_push`` to ``ahead_r``), ``make synth-bfec_sc_win_commit`` and ``make pnr-bfec_sc_win_commit`` (slack on ``o_push``)
+     - ``make pnr-bfec_sc_win_commit`` (the pushes leave by 1,166 ps at WC, 24.4 ps inside their budget). ``make synth-bfec_sc_win_dq``, which times ``i_push`` to ``ahead_r``, has not been run on the changed queues, so the look-ahead's side of the budget is not yet shown.
    * - Q2
      - A property that compares the count with the look-ahead of the cycle before fails in the cycle after a one-cycle reset, when the look-ahead still holds the value from before the reset, and at the first step of a proof.
      - minor
