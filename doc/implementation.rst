@@ -964,7 +964,7 @@ The delta queues read ``syn/bfec_sc_win_dq.sdc``. The queries come from the sche
 
 The commit stages read ``syn/bfec_sc_win_commit.sdc``. The stale bits arrive at 1,733 ps, because the query path starts at the commit stages' own query registers and passes the tracker's select of one bit in 2,048, and go through one OR into the stale registers. Since ``ac4f423`` the queue count is registered one-hot before the decision, loaded from a count that the queues work out a cycle ahead (window note, section "Commit stages"). Its input ``i_dq_count_next`` is budgeted at 450 ps, the 405 ps at which the queues' layout delivered their decoded count at WC plus 45 ps of wire, and it ends at that register. The pushes now also feed the queues' look-ahead, so they must leave by 1,240 ps (an output delay of 843 ps). With 943 ps, synthesis estimated a miss of 46 ps on the XOR of the crossing values into ``o_push``, and with 843 ps it met by 8 ps (``make synth-bfec_sc_win_commit``, 269,995 cells and 14,939 flops, 1 min 35 s, 1.3 GB). The inputs keep the drain's minimum delay of 120 ps. Since ``i_slot_tab`` has a maximum delay of 100 ps, below that minimum, the timer swaps the two on its 18 bits and warns.
 
-The layout of ``93df988`` (``make pnr-bfec_sc_win_commit PNR_CORES=3`` in the small lane, beside other layouts) meets both corners with no unrouted net and no router DRC violation. The worst setup path at WC is now a push, from ``u_x_commit_r`` to ``o_push[1371]`` with 24.4 ps to spare, and the worst hold path is register to register (``p2_own_sel_r`` to ``u_own_sel_r``, 10.8 ps at BC). Hold repair inserted 7,682 buffers at the clock tree stage and 3,368 after global routing. The layout took 23 min 35 s from the netlist to the corner report and peaked at 5.1 GB in detailed routing, just above the 5 GB of the small lane. The routed netlist was proved equal to its RTL in 3 min 11 s, and it leaves reset with every control output known in all 33 checks (``make gls-reset-routed-bfec_sc_win_commit``), as does the synthesized netlist (``make gls-reset-bfec_sc_win_commit``). On the routed design the count input reaches ``count_is_r`` at 1,138 ps at WC, most of it hold buffers behind the 450 ps budget, with 1,141 ps to spare, and the pushes leave by 1,166 ps. The time that the part uses on each port that meets another part is in ``reports/asap7/bfec_sc_win_commit/base/port_<corner>_<port>.rpt`` of the layout folder, written by ``syn/report_ports.tcl`` on the routed design.
+The layout of ``93df988`` (``make pnr-bfec_sc_win_commit PNR_CORES=3`` in the small lane, beside other layouts) meets both corners with no unrouted net and no router DRC violation. The worst setup path at WC is now a push, from ``u_x_commit_r`` to ``o_push[1371]`` with 24.4 ps to spare, and the worst hold path is register to register (``p2_own_sel_r`` to ``u_own_sel_r``, 10.8 ps at BC). Hold repair inserted 7,682 buffers at the clock tree stage and 3,368 after global routing. The layout took 23 min 35 s from the netlist to the corner report and peaked at 5.1 GB in detailed routing, just above the 5 GB of the small lane. The routed netlist was proved equal to its RTL in 3 min 11 s, and it leaves reset with every control output known in all 33 checks (``make gls-reset-routed-bfec_sc_win_commit``), as does the synthesized netlist (``make gls-reset-bfec_sc_win_commit``). On the routed design the count input reaches ``count_is_r`` at 1,138 ps at WC, most of it hold buffers behind the 450 ps budget, with 1,141 ps to spare, and the pushes leave by 1,166 ps. These two figures were read from the worst path through each port group of the routed design. ``make port-times-bfec_sc_win_commit`` gives every port of the part in the same way and was not run on this layout.
 
 The check-node unit gave the same figures on the RTL of ``48fc047`` as on that of ``da9d0d1``, and its netlist has the same 4,522 cells and 652 flops, so the odd tree node changed no gate count. The layer stage now registers its messages inside the stage. Its netlist has 75,154 cells and 11,456 flops against 73,655 and 10,944 at ``da9d0d1``, and its setup slack at WC grew from 126.5 to 428.6 ps, with the worst path from ``i_post`` into a check-node register.
 
