@@ -66,7 +66,7 @@ Ports
 Pipeline
 ~~~~~~~~
 
-Register stage 1 holds the newest valid word and the hard decisions of the word before it, which is the pair. The input word register loads in every cycle, so ``i_valid`` reaches only the valid bits. Its word is good in the cycle after a valid input, and the previous hard decisions and the delay line load from it on the registered valid bit of that cycle. In a layout of the framer alone the input arrives behind the hold buffers of its ports, and an ``i_valid`` that drove the 5,760 enables of the word register missed setup there (see ``doc/implementation.rst``). The correlation, pick and slip paths run in parallel to stage 6, where the state machine takes its step. The LLRs wait in a delay line and are aligned after the step, so a frame that locks at its very first hit (``n_lock`` of 1) is aligned with the offset found in its own word.
+Register stage 1 holds the newest valid word and the hard decisions of the word before it, which is the pair. The input word register loads in every cycle, so ``i_valid`` reaches only the valid bits. Its word is good in the cycle after a valid input, and the previous hard decisions and the delay line load from it on the registered valid bit of that cycle. In a layout of the framer alone the input arrives behind the hold buffers of its ports, and an ``i_valid`` that drove the 5,760 enables of the word register missed setup in the first layout of the framer. The correlation, pick and slip paths run in parallel to stage 6, where the state machine takes its step. The LLRs wait in a delay line and are aligned after the step, so a frame that locks at its very first hit (``n_lock`` of 1) is aligned with the offset found in its own word.
 
 .. list-table::
    :header-rows: 1
