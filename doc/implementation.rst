@@ -40,7 +40,7 @@ Two slacks are given for each unit:
 
 On the units that were routed (see Layout), the routed slack at the slow corner was better than the estimate. The ideal-clock slack was pessimistic for ``bfec_regs``, ``bfec_bch_dec`` and ``bfec_outer_dec`` but optimistic for ``bfec_rx_out`` at ``cf9b300`` (125 ps before layout, 67 ps after), so it bounds nothing either way. It still ranks the paths that need attention.
 
-The table describes the RTL of commit ``325ef47`` and was built by ``make synth``, which runs ``make synth-<unit>`` for every unit (see Full design for which netlists each run rebuilt). The five largest units ran one after another with ``SYN_THREADS=8``, and the smaller ones beside them with 2 threads, while other simulations kept the machine at a load of 13 to 51. ``bfec_regs`` and ``bfec_handoff`` changed after ``202d781`` and were synthesized again, the handoff with 8 threads. The row of ``bfec_framer`` describes ``a58a634``, whose input word register loads in every cycle (see Layout). It was synthesized with ``SYN_THREADS=8`` while a small layout and two other syntheses shared the machine. The register that held the previous word's signs now loads on the same valid bit as the first stage of the delay line and holds the same bits, so synthesis merged the two and the unit has 1,152 registers fewer than at ``325ef47``. The netlists of ``bfec_bch_dec`` and ``bfec_outer_dec`` were kept from the build of ``cf9b300``, because none of their sources has changed since then except a comment in ``syn/bfec.sdc`` and constants of ``bfec_pkg`` that they do not read. Their times are those of that build. For the layouts of ``48fc047``, ``bfec_regs``, ``bfec_bch_dec``, ``bfec_outer_dec`` and ``bfec_handoff`` were synthesized again (``make synth-<unit>``), and each netlist came out byte for byte equal to the one the table describes.
+The table describes the RTL of commit ``325ef47`` and was built by ``make synth``, which runs ``make synth-<unit>`` for every unit (see Full design for which netlists each run rebuilt). The five largest units ran one after another with ``SYN_THREADS=8``, and the smaller ones beside them with 2 threads, while other simulations kept the machine at a load of 13 to 51. ``bfec_regs`` and ``bfec_handoff`` changed after ``202d781`` and were synthesized again, the handoff with 8 threads. The row of ``bfec_framer`` describes ``d5d0657``, where the input word register loads in every cycle and the configuration copies have no reset (see Layout). It was synthesized with ``SYN_THREADS=6`` while simulations of other work kept the machine at a load of 25 to 46. The register that held the previous word's signs now loads on the same valid bit as the first stage of the delay line and holds the same bits, so synthesis merged the two and the unit has 1,152 registers fewer than at ``325ef47``. The netlists of ``bfec_bch_dec`` and ``bfec_outer_dec`` were kept from the build of ``cf9b300``, because none of their sources has changed since then except a comment in ``syn/bfec.sdc`` and constants of ``bfec_pkg`` that they do not read. Their times are those of that build. For the layouts of ``48fc047``, ``bfec_regs``, ``bfec_bch_dec``, ``bfec_outer_dec`` and ``bfec_handoff`` were synthesized again (``make synth-<unit>``), and each netlist came out byte for byte equal to the one the table describes.
 
 .. list-table:: Synthesis at the slow corner (``make synth-<unit>``, commit ``325ef47``)
    :header-rows: 1
@@ -108,15 +108,15 @@ The table describes the RTL of commit ``325ef47`` and was built by ``make synth`
      - 372
      - 2 min 25 s
      - 2.02
-   * - ``bfec_framer`` (``a58a634``)
-     - 568,938
+   * - ``bfec_framer`` (``d5d0657``)
+     - 567,672
      - 83,699
-     - 81,451
+     - 81,354
      - 0
-     - 99
-     - 113
-     - 3 min 4 s
-     - 4.46
+     - 115
+     - 106
+     - 4 min 10 s
+     - 4.42
    * - ``bfec_ldpc_dec``
      - 1,775,709
      - 308,268
@@ -179,10 +179,10 @@ Every unit meets the clock by the estimate, ``bfec_rx_out`` and ``bfec_bch_dec``
      - ``bfec_outer_affine.sv`` line 166 to line 222, 41 levels
      - 12 (estimate), -139 (ideal clock)
    * - ``bfec_framer``
-     - ``u_shift.fine_r``
-     - ``o_llr``
-     - ``bfec_framer_shift.sv`` line 42 to ``bfec_framer.sv`` line 282, the aligner's fine select and the polarity restore
-     - 99 (estimate)
+     - ``pair_valid_r[6]``
+     - ``u_shift.mid_r``
+     - ``bfec_framer.sv`` line 91 through the state machine's next offset (``bfec_framer_lock.sv`` line 108) to the aligner's coarse select (``bfec_framer_shift.sv`` line 36)
+     - 115 (estimate)
    * - ``bfec_tx``
      - ``u_frame.u_gear.off_r``
      - ``u_frame.u_gear.coarse_r``
@@ -575,30 +575,19 @@ The flow settings are:
      - 35.0
      - 691.9
      - 10.3
-   * - ``bfec_framer``, first attempt
-     - ``325ef47``
-     - 433.1 x 433.1
-     - 1,556,429
-     - 912,091
+   * - ``bfec_framer``
+     - ``d5d0657``
+     - 429.2 x 429.2
+     - 1,523,646
+     - 899,864
      - 0
      - 0
-     - -77.3
-     - 58.8
-     - 617.2
-     - 16.1
-   * - ``bfec_framer``, second attempt
-     - ``a58a634``
-     - 429.4 x 429.4
-     - 1,528,681
-     - 901,733
-     - 0
-     - 0
-     - -81.0
-     - 37.9
-     - 559.6
-     - 8.4
+     - 47.3
+     - 49.3
+     - 660.3
+     - 9.5
 
-Instances include tap, fill and decap cells and the buffers that repair adds. The total negative slack was 0 at both corners for every unit in the table except ``bfec_framer``, whose slow-corner setup misses (below).
+Instances include tap, fill and decap cells and the buffers that repair adds. The total negative slack was 0 at both corners for every unit in the table.
 
 The rows of ``48fc047`` come from one round of ``make pnr-<unit>`` with ``PNR_CORES=6``. ``bfec_handoff`` ran in the large lane, and the three small units ran one after another beside it, while simulations of other work kept the machine at a load of 10 to 52. Each of the four met setup and hold at both corners with no unrouted net and no router DRC violation, and in the same run its routed netlist was proved equal to its RTL and left reset with every control output known. ``bfec_bch_dec`` and ``bfec_outer_dec`` were routed from the same netlists as in their earlier layouts, and the router gave the same slacks to the tenth of a picosecond.
 
@@ -644,19 +633,50 @@ The rows of ``48fc047`` come from one round of ``make pnr-<unit>`` with ``PNR_CO
 
 The whole target includes the equivalence check and the reset check, and for the handoff and the transmit path their synthesis (1 min 2 s with ``SYN_THREADS=6`` and 1 min 19 s with 8). The three small units had been synthesized by ``make synth-<unit>`` just before. The equivalence check of ``bfec_bch_dec`` took 6 min 20 s at a load of about 50, against 1 min 38 s at ``cf9b300``.
 
-``bfec_handoff`` is laid out with its own settings from ``syn/modules.mk``, a core at 35% utilization and pins on every track. Its first attempt, at ``202d781``, stopped at pin placement, because 24,404 pins do not fit the 14,052 positions that a core at 45% utilization has at every second track. Hold repair found 2,672 endpoints short at the clock tree stage and inserted 37,074 buffers, then 1,268 after global route with 6,139 buffers. The global route first overflowed on 6,465 tracks and ended with one track over on one edge. Detailed routing, where the layout peaked, finished with no violation. The worst setup path at the slow corner keeps 44.7 ps. It runs from the input ``i_cw[671]`` into the adder tree of the correction count (``u_corr.leaf_r[27]``), and 25 of its cells are hold buffers (911 ps), because the clock reaches that register 348 ps after the ideal edge while the input's minimum delay of 20 ps is taken from the ideal edge. This is the framer's input problem (below) in a milder form. The routed netlist has 477,293 cells without tap and fill cells.
+``bfec_handoff`` is laid out with its own settings from ``syn/modules.mk``, a core at 35% utilization and pins on every track. Its first attempt, at ``202d781``, stopped at pin placement, because 24,404 pins do not fit the 14,052 positions that a core at 45% utilization has at every second track. Hold repair found 2,672 endpoints short at the clock tree stage and inserted 37,074 buffers, then 1,268 after global route with 6,139 buffers. The global route first overflowed on 6,465 tracks and ended with one track over on one edge. Detailed routing, where the layout peaked, finished with no violation. The worst setup path at the slow corner keeps 44.7 ps. It runs from the input ``i_cw[671]`` into the adder tree of the correction count (``u_corr.leaf_r[27]``), and 25 of its cells are hold buffers (911 ps), because the clock reaches that register 348 ps after the ideal edge while the input's minimum delay of 20 ps is taken from the ideal edge. The framer keeps its late inputs off such paths in the RTL (below). The routed netlist has 477,293 cells without tap and fill cells.
 
 ``bfec_tx`` was laid out at ``69cb6d3``, whose transmit sources are those of ``48fc047``, with ``PNR_CORES=8`` at a load of 4 to 12, after the other layouts had ended. The first start stopped at the end of clock tree synthesis, when the disk was full for a moment, and the second started again from an empty folder. Synthesis gave the netlist of ``325ef47`` byte for byte (1 min 19 s). Hold repair found 2,137 endpoints short at the clock tree stage and inserted 18,502 buffers, then 2,062 after global route with 8,342 buffers. The global route first overflowed on 34,095 tracks and ended with 1,845 edges over their adjusted capacity, each with free tracks left. Detailed routing, where the layout peaked, finished with no violation. The worst setup path at the slow corner keeps 41.4 ps and runs from ``i_tx_en`` straight to ``o_line_valid``, a path that the port budgets leave 20% of the period. The earlier layout, at ``cf9b300`` or earlier and before the path resets were registered (``c65801d``), took 55 min 27 s with ``PNR_CORES=6`` at a load of 40 to 80 and peaked at 5.4 GB.
 
 ``bfec_rx_out`` took 18 min 11 s from floorplan to the corner report at ``202d781`` with ``PNR_CORES=8``, and peaked at 3.1 GB. Its routed netlist was proved equal to its RTL and passed the reset check in the same run of ``make pnr-bfec_rx_out`` (22 min 13 s in all). Its fast-corner hold slack (9.6 ps) is below the 10 ps margin that hold repair aims at but not negative, so the layout passes. ``make pnr`` (both small units with synthesis and equivalence) took 6 min 51 s at ``cf9b300``.
 
-``bfec_framer`` was laid out for the first time, from the netlist of ``325ef47``, by ``make pnr-bfec_framer PNR_CORES=8`` with the default settings (its 11,567 pins fit at every second track). It took 45 min 17 s and peaked at 9.9 GB (9,882,372 kB), while a whole CI run shared the machine. Detailed routing finished with no violation and no unrouted net, and hold is met at both corners, but the slow corner misses setup by 77.3 ps (total -1,971.7 ps), so the target stopped before the equivalence check and the reset check of the routed netlist. The worst paths run from ``i_valid`` to the enables of the input word register ``word_r``. The clock reaches those registers 443 ps after the ideal edge, while the input's minimum delay of 20 ps is taken from an ideal launching clock, so hold repair put about 450 ps of buffers on the input paths (57 hold buffers on the worst one), on top of the 833 ps input budget. This is the drain's hold problem again, seen from the setup side. Inside ``bfec_top`` the input comes from ``llr_valid_r`` on the same clock tree. This was the first attempt.
+``bfec_framer`` meets setup and hold at both corners at ``d5d0657``, where the input word register loads in every cycle and the configuration copies have no reset. The first keeps ``i_valid`` off the 5,760 enables of that register and the second keeps ``i_rst_n`` off the copies, and both inputs arrive behind hold buffers (see ``doc/arch/framer.rst``). Hold repair inserted 117,618 buffers at the clock tree stage and 21,474 after global routing. The worst setup path at the slow corner runs between registers, from the input word register ``word_r`` into the correlator's segment counts (``u_corr.seg_count_r``). The worst hold path at the fast corner lies in the LLR delay line (``delay_r[3]`` to ``delay_r[4]``), and its 9.5 ps are below the 10 ps margin that repair aims at but not negative. The layout ran with ``PNR_CORES=6`` while simulations of other work kept the machine at a load of about 20 to 45. The routed netlist has not been proved equal to its RTL, because the equivalence check in the same run ended at its wall budget without a verdict.
 
-For the second attempt the RTL was changed at ``a58a634`` so that the input word register loads in every cycle and ``i_valid`` drives only the three valid bits it starts. The registers that keep a word across a gap load on the registered valid bit instead, and the outputs are the same as before in every cycle (see ``doc/arch/framer.rst``). We checked this in simulation with a copy of the unit bench that ran the old and the new framer side by side on all nine framer cases, with random LLRs in every idle cycle, and found the outputs equal in every cycle. ``make pnr-bfec_framer PNR_CORES=6`` (a small layout held the other lane) took 1 h 10 min 40 s from synthesis netlist to corner report and peaked at 10.0 GiB (10,496,496 kB) in detailed routing. Hold repair inserted 117,349 buffers at the clock tree stage and 30,340 more after global routing. Detailed routing finished with no violation and no unrouted net, and hold is met at both corners. The fast-corner hold slack (8.4 ps) is below the 10 ps margin that repair aims at but not negative.
+.. list-table:: ``bfec_framer`` at ``d5d0657``
+   :header-rows: 1
 
-The paths from ``i_valid`` are gone from the report, but the slow corner still misses setup, by 81.0 ps (total -183.6 ps), at three endpoints. All three run from ``i_rst_n`` to the reset multiplexers of the configuration copies (``n_lock_r[1]`` -81.0 ps, ``n_loss_r[0]`` -65.9 ps, ``thresh_r[6]`` -36.7 ps). The worst of these passes 49 hold buffers after the 833 ps input budget, the same mechanism as in the first attempt, here on the 87 registers with a synchronous reset. The worst path between registers keeps 14.9 ps (``word_r`` to ``u_corr.seg_count_r``). The target therefore stopped before its equivalence and reset checks, and we started both on the routed netlist by their own targets. ``make gls-reset-routed-bfec_framer`` passed all 17 checks (3 s, 0.9 GB). ``make eq-bfec_framer`` ran for 14 min 30 s at 6.4 GB with no verdict and was stopped to free the large lane for the next layout, so the routed netlist of the framer has not been proved equal to its RTL.
-
-The reset values of the three configuration copies are never read. A valid pair first reaches the thresholds three cycles after reset ends and the state machine seven cycles after it, and by then the copies hold ``i_cfg``. Loading them in every cycle without a reset would take ``i_rst_n`` off these paths without changing an output, but that change has not been made or laid out.
+   * - Figure
+     - Result
+     - Make target
+   * - netlist
+     - 567,672 cells, estimate 115 ps
+     - ``make synth-bfec_framer``
+   * - setup at WC, worst and total
+     - 47.3 ps, 0 ps
+     - ``make pnr-bfec_framer``
+   * - hold at WC
+     - 49.3 ps
+     - ``make pnr-bfec_framer``
+   * - setup at BC
+     - 660.3 ps
+     - ``make pnr-bfec_framer``
+   * - hold at BC, worst and total
+     - 9.5 ps, 0 ps
+     - ``make pnr-bfec_framer``
+   * - unrouted nets, router DRC violations
+     - 0 of 899,864, 0
+     - ``make pnr-bfec_framer``
+   * - time from netlist to corner report
+     - 58 min 29 s
+     - ``make pnr-bfec_framer``
+   * - peak memory
+     - 9.3 GiB (9,746,532 kB), in detailed routing
+     - ``make pnr-bfec_framer``
+   * - equivalence of the routed netlist with the RTL
+     - no verdict: the wall budget of 3,600 s ran out (exit 2), at up to 14.7 GB
+     - ``make pnr-bfec_framer``
+   * - reset check of the routed netlist
+     - pass, 33 checks, 5 s, 0.9 GB
+     - ``make gls-reset-routed-bfec_framer``
 
 ``bfec_outer_dec``, ``bfec_rx_out``, ``bfec_tx``, ``bfec_handoff`` and ``bfec_framer`` are past 40,000 cells and were laid out whole from the same config and constraints, by ``make pnr-<unit>``. They are not part of ``make pnr``.
 
@@ -947,6 +967,9 @@ Equivalence
    * - ``bfec_sc_win_track`` (``35c3c4e``, second attempt)
      - equivalent
      - 1 min 25 s
+   * - ``bfec_framer`` (``d5d0657``)
+     - no verdict, the wall budget ran out (exit 2)
+     - 60 min, 14.7 GB
 
 Every row was checked by ``make pnr-<unit>`` or ``make pnr-<module>`` in the same run as the layout. To show that the check can fail, one ``AND2`` in a copy of the routed ``bfec_regs`` netlist of ``202d781`` was turned into an ``OR2``, and the check reported the copy not equivalent (exit 1).
 
@@ -995,8 +1018,8 @@ Before this run the handoff bench left ``i_llr_valid`` open, and the output-stag
      - pass, ``48fc047``
    * - ``bfec_framer``
      - ``o_valid``, ``o_eos``, ``o_locked``, ``o_inverted`` and the three event outputs
-     - pass, ``a58a634``
-     - pass, ``a58a634`` (setup missed)
+     - pass, ``d5d0657``
+     - pass, ``d5d0657``
    * - ``bfec_ldpc_dec``
      - ``o_valid``, ``o_eos``
      - pass
@@ -1008,7 +1031,7 @@ Before this run the handoff bench left ``i_llr_valid`` open, and the output-stag
 
 The table describes the first reset alone (17 checks). The one-cycle reset after unknown inputs was added in ``a4125fa``. With it, ``bfec_bch_dec`` and ``bfec_outer_dec`` (synthesized from ``48fc047``) and ``bfec_rx_out``, ``bfec_handoff`` and ``bfec_framer`` (netlists of another build, read with ``GLS_NETLIST_DIR``) pass all 33 checks, and every unit bench passes on its RTL. The synthesized and routed netlists of ``bfec_tx`` (``69cb6d3``) and the routed ``bfec_bch_dec``, ``bfec_outer_dec`` and ``bfec_handoff`` of ``48fc047`` pass all 33 checks as well (``make gls-reset-bfec_tx``, ``make gls-reset-routed-<unit>`` at ``3ac7f9b``). ``bfec_regs`` keeps its own bench of 17 checks. ``bfec_ldpc_dec``, ``bfec_sc_window`` and ``bfec_top`` were not run again on a netlist, because they are over a million cells.
 
-The routed results of ``48fc047``, ``69cb6d3`` and ``202d781`` were obtained by ``make pnr-<unit>`` in the same run as the layout. The routed ``bfec_outer_dec`` was checked for the first time at ``48fc047``. The four routed netlists of ``48fc047`` passed again by ``make gls-reset-routed-<unit>`` after ``86c1a3e``, which fails a simulation on any error line in its log and not only on its exit status. Both results of ``bfec_framer`` describe ``a58a634``: its synthesized netlist passed ``make gls-reset-bfec_framer`` (6 s, 0.7 GB), and the routed netlist of its second layout passed ``make gls-reset-routed-bfec_framer`` (3 s, 0.9 GB), although that layout misses setup.
+The routed results of ``48fc047``, ``69cb6d3`` and ``202d781`` were obtained by ``make pnr-<unit>`` in the same run as the layout. The routed ``bfec_outer_dec`` was checked for the first time at ``48fc047``. The four routed netlists of ``48fc047`` passed again by ``make gls-reset-routed-<unit>`` after ``86c1a3e``, which fails a simulation on any error line in its log and not only on its exit status. Both results of ``bfec_framer`` describe ``d5d0657``, whose configuration copies have no reset and take an unknown ``i_cfg`` in reset in this check. Its synthesized netlist passed all 33 checks (``make gls-reset-bfec_framer``, 14 s, 0.9 GB), and the routed netlist passed them as well (``make gls-reset-routed-bfec_framer``, 5 s, 0.9 GB).
 
 ``make gls-reset-bfec_top`` runs the same check on the linked netlist (5,493,414 cells), with the eight control outputs of ``bfec_top``: ``o_rx_tvalid``, ``o_rx_tlast``, ``o_rx_tuser``, ``o_tx_tready``, ``o_line_valid``, ``o_pready``, ``o_pslverr`` and ``o_irq``. All 17 checks passed, in 56 s and 7.0 GB.
 
@@ -1284,10 +1307,10 @@ The run is four-state from unknown flops and RAM words, with the reset of 8 cycl
      - 17,343
      - pass
      - 36 s, 2.0 GB
-   * - ``bfec_framer`` (``a58a634``)
-     - 568,938
+   * - ``bfec_framer`` (``d5d0657``)
+     - 567,672
      - pass
-     - 1 min 53 s, 2.7 GB
+     - 3 min 1 s, 3.1 GB
    * - ``bfec_ldpc_dec``
      - 1,775,709
      - pass
@@ -1400,8 +1423,7 @@ A third attempt ran on the linked netlist of ``202d781`` with the window top syn
 Not run
 -------
 
-- A third layout of ``bfec_framer``, with the configuration copies loaded without a reset, which would take ``i_rst_n`` off the three paths that miss in the second attempt.
-- The equivalence check of the routed ``bfec_framer`` (``make eq-bfec_framer``), stopped without a verdict after 14 min 30 s.
+- A verdict on the routed ``bfec_framer``. Its equivalence check in ``make pnr-bfec_framer`` ran to the wall budget of 3,600 s at ``d5d0657`` and ended without one (exit 2).
 - Layout of ``bfec_ldpc_dec`` and ``bfec_sc_window`` whole, and of ``bfec_ldpc_codeword``, the syndrome store, the block memory and the window top (see Units not laid out whole), a third layout of the records part, and a layout of the commit stages with the event-register change of ``4beddbc`` (it stopped on a full disk).
 - ``bfec_rx_out`` again. Its layout describes ``202d781``, and since then only constants of ``bfec_pkg`` have changed among its sources.
 - Equivalence of any netlist of ``make synth`` before layout. The full design is not checked for equivalence as a whole.
