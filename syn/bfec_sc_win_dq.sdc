@@ -12,12 +12,12 @@ set_input_delay -max 1285 -clock core_clk [get_ports {i_push*}]
 # Query hits: the tracker needs them by 1,300 ps for its stale bits (bfec_sc_win_track.sdc)
 set_output_delay -max 733 -clock core_clk [get_ports {o_query_hit*}]
 
-# Head entries and counts: the store takes the heads at 300 ps straight from the queue
-# registers, and the count of this cycle goes to the window top through a four-entry count
-set_output_delay -max 1733 -clock core_clk [get_ports {o_wr* o_count*}]
+# Head entries: the store takes them at 300 ps straight from the queue registers. The count of
+# this cycle feeds only a check in the window top, so it keeps the unit budget.
+set_output_delay -max 1733 -clock core_clk [get_ports {o_wr*}]
 
-# Count of the next cycle, set after the line above: straight from the look-ahead register,
-# taken by the commit stages at 450 ps (bfec_sc_win_commit.sdc)
+# Count of the next cycle: straight from the look-ahead register, taken by the commit stages at
+# 450 ps (bfec_sc_win_commit.sdc)
 set_output_delay -max 1583 -clock core_clk [get_ports {o_count_next*}]
 
 # HOLD AT THE INPUTS
