@@ -210,35 +210,51 @@ Full design
 
 We do not synthesize ``bfec_sc_window`` whole, because it needed 14.5 GiB alone at ``cf9b300``. Its parts (``syn/modules.mk``) are synthesized alone instead: the scheduler, syndrome store, records, commit stage, tracker, delta queues, block memory, drain and one ``bfec_bch_dec``, which the ten decoder instances share. The window top is synthesized with these as black boxes, and the part netlists are appended to its own. Up to ``325ef47`` the window top also built the flip masks, which the block memory builds since ``64006b1``. A part taken alone gets the unit port budget on every port, unless ``syn/modules.mk`` names its own constraints (the commit stage, the delta queues, the drain, the tracker and, since ``7ae86cc``, the records part).
 
-Two full runs were made. The first describes commit ``202d781``. The second describes ``325ef47``, which adds the boundary registers below, the window's second timing pass on its commit stage and delta queues, and the lane-field fix of the block memory (see Gate-level simulation). For the second run, the netlists of ``bfec_regs``, ``bfec_handoff`` and ``bfec_top`` were built from ``5890599``, whose sources for these three are those of ``325ef47``. The commit stage, delta queues, block memory and window top were synthesized again (``make -j3 SYN_THREADS=3 synth``, 12 min 12 s with the link), and every other netlist was kept from the first run. Both links ran with ``tools/time_top.tcl`` as committed in ``4638fcc``.
+Three full runs were made. The latest describes ``3deb312``, with the window's crossings registered and the framer's configuration copies without a reset. The first describes commit ``202d781``. The second describes ``325ef47``, which adds the boundary registers below, the window's second timing pass on its commit stage and delta queues, and the lane-field fix of the block memory (see Gate-level simulation). For the second run, the netlists of ``bfec_regs``, ``bfec_handoff`` and ``bfec_top`` were built from ``5890599``, whose sources for these three are those of ``325ef47``. The commit stage, delta queues, block memory and window top were synthesized again (``make -j3 SYN_THREADS=3 synth``, 12 min 12 s with the link), and every other netlist was kept from the first run. Both links ran with ``tools/time_top.tcl`` as committed in ``4638fcc``.
 
 .. list-table:: Full design linked from the unit netlists (``make synth``)
    :header-rows: 1
 
    * - Item
+     - ``3deb312``
      - ``325ef47``
      - ``202d781``
    * - cells (macros included)
+     - 5,330,679
      - 5,399,201
      - 5,493,414
    * - flops
+     - 741,645
      - 740,481
      - 740,427
    * - area (um2, macros included)
+     - 1,084,532
      - 1,087,719
      - 1,098,760
    * - macros
      - 232
      - 232
+     - 232
    * - worst setup slack, ideal clock
+     - -1,456.6 ps
      - -1,315.0 ps
      - -3,253.3 ps
    * - total negative slack
+     - -3,998,072 ps
      - -63,992,495 ps
      - -80,863,916 ps
    * - link and timing
+     - 8 min 3 s, 6.38 GiB peak
      - 8 min 10 s, 6.33 GiB peak
      - 8 min 42 s, 6.42 GiB peak
+
+At ``3deb312`` every path between two units and between two window parts keeps positive slack in the linked timing (``build/syn/bfec_top/linked/crossing_pairs.txt``): the handoff into the window keeps 59.7 ps and the window's parts among themselves 687.4 ps. The unit netlists of ``bfec_ldpc_dec``, ``bfec_handoff``, ``bfec_tx``, ``bfec_rx_out``, ``bfec_outer_dec``, ``bfec_bch_dec`` and ``bfec_regs`` were built again for this run from unchanged sources, and each gave the cells and estimate of the table above. Three groups of paths are negative:
+
+- All 1,000 worst endpoints start at the window top's slot table register ``slot_tab_r``, which drives 118 loads in the window top, and 68 more behind one inverter in the commit stages, with no buffer, so the linked timing gives its net a slew of 1.5 ns. The worst ends in the commit stages' event count (-1,456.6 ps), and others end in the records part, tracker, scheduler and drain. Each part alone takes the slot table at 100 ps by its constraints, and the routed commit stages accept it until 343 ps. The slot table changes only at the launch of a pass, so one registered copy for each part, as the receive reset has, would take the fan-out off these paths. That has not been done, and no layout of the window top shows that the net can be buffered within 343 ps.
+- ``i_rx_tready`` into the output stage's correction count, -83.0 ps on two endpoints, with the same 833 ps input budget as the unit alone, which was routed with 103.4 ps of setup at WC.
+- ``i_rst_n`` into the register file's read data, -16.4 ps on four endpoints, where the unit alone keeps 39 ps by its estimate and 144.5 ps routed.
+
+Both port paths are negative only in the linked timing, whose wires are estimated from the area of the whole design.
 
 The macros are 224 ``fakeram7_64x256`` and 8 ``fakeram7_256x256``. The link and its reports no longer need most of the machine. At ``cf9b300`` the same step reached 21.7 GiB (22,802,844 kB) and was stopped in the reports of paths between units. Those reports called ``report_checks`` for every ordered pair of units, from every cell of one unit to every cell of the other. The link itself takes 5.6 GiB, so the filters over millions of cells held about 16 GiB. The reports now go through the nets of ``bfec_top`` itself (20,918 at ``325ef47``), grouped by the unit that drives them, because the link flattens the units and every path from one unit into another passes one of these nets. The run logs time and memory after each step:
 
@@ -843,6 +859,21 @@ Sub-modules are laid out by ``make pnr-<module>`` with the same config and const
      - 14 min 46 s, stopped at the slack check
      - 3.8
      - 3
+   * - ``bfec_sc_win_rec``, fourth attempt
+     - full, ``syn/bfec_sc_win_rec.sdc`` with a minimum input delay of 145 ps, core at 9%
+     - ``2b7693c``
+     - 448.8 x 448.8
+     - 923,327
+     - 229,592
+     - 0
+     - 0
+     - 65.6
+     - 32.6
+     - 208.5
+     - 11.4
+     - 25 min from synthesis to the reset check, beside other layouts
+     - 3.8
+     - 3
    * - ``bfec_ldpc_cnu``
      - one check-node unit
      - ``da9d0d1``
@@ -994,7 +1025,7 @@ The tracker reads ``syn/bfec_sc_win_track.sdc``. Its query path is one register-
 
 The records part was laid out twice from the RTL of ``d2e80f0``, whose access record registers the crossing to the block memory. The first attempt stopped at pin placement, because 35,473 pins do not fit the 16,828 positions at every track around a core at 45% utilization, and the second, on a core at 9% (``syn/modules.mk``), missed setup at WC by 155.4 ps from ``i_q_last[5]`` to ``o_feed[615]``, where the compare with the last stripe number gated every bit of the feed through a chain of seven inverters.
 
-The third attempt (``make pnr-bfec_sc_win_rec PNR_CORES=3``, RTL of ``21c8d93``, whose logic is that of ``ffac77c``) takes the feed from registers (window note, section "Feed to the commit stages") with the port budgets of ``9139123``. It routed with no unrouted net and no DRC violation and met hold at both corners and setup at BC, but missed setup at WC by 39.1 ps (total -323.9 ps), so the target stopped before the equivalence check, which was not run. No path from ``i_q_last`` reaches an output any more. The worst path runs from ``i_tau[1]``, at its input delay of 400 ps, through the stream code, the stripe compare and the select of the ring entry into ``feed_r[782]``. Hold repair put 230 ps of buffers on it, because the inputs have a minimum delay of 100 ps and the clock reaches the registers 165 to 195 ps after the edge at BC, and the select net, with 117 loads, crosses the core through three buffers of about 115 ps each. The next two paths run from ``i_rst_n``, which keeps the unit budget of 833 ps, through 481 ps of hold buffers into the reset of the feed registers (-26.4 and -21.2 ps). The routed netlist leaves reset with every control output known (``make gls-reset-routed-bfec_sc_win_rec``). This is the third attempt, and the records part is recorded at this figure. Resetting only the valid, candidate and veto bits of the feed, with the other bits cleared at the output by the valid bit, would take ``i_rst_n`` off the feed registers, and a minimum input delay taken from this part's own insertion would spare most of the hold buffers. Neither was tried.
+The third attempt (RTL of ``21c8d93``, whose logic is that of ``ffac77c``) takes the feed from registers (window note, section "Feed to the commit stages"). It missed setup at WC by 39.1 ps (total -323.9 ps) from ``i_tau[1]`` into ``feed_r[782]``, behind 230 ps of hold buffers, and on two paths from ``i_rst_n`` into the reset of the feed registers behind 481 ps of hold buffers. The hold buffers came from the minimum input delay of 100 ps, taken from the delta queues, while this part's clock reaches its registers 165 to 195 ps after the edge at BC. The fourth attempt (``make pnr-bfec_sc_win_rec PNR_CORES=3`` at ``2b7693c``, RTL unchanged) takes the minimum input delay from the part's own earliest insertion, 165 ps less 20 ps for skew, as for the tracker. It meets both corners (WC setup 65.6 ps, WC hold 32.6 ps, BC setup 208.5 ps, BC hold 11.4 ps) with no unrouted net and no router DRC violation, its routed netlist was proved equal to its RTL, and it leaves reset with every control output known (``make gls-reset-routed-bfec_sc_win_rec``). No path from ``i_q_last`` reaches an output any more.
 
 Units not laid out whole
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1002,9 +1033,9 @@ Units not laid out whole
 We do not lay out ``bfec_ldpc_dec`` (1,775,709 cells) or ``bfec_sc_window`` (2,190,336 cells and 224 macros) whole. ``bfec_handoff``, with 376,525 cells, took 30 minutes and 6.1 GB on 6 cores at ``48fc047``. At the same memory for each cell the inner decoder would need about 29 GB and the window more, against 24 GB on a shared machine, and at the same time for each cell the inner decoder alone would take over two hours. Their parts are laid out alone instead (see the table above):
 
 - Inner decoder: one check-node unit (``bfec_ldpc_cnu``, 4,522 cells) and one layer stage of one codeword (``bfec_ldpc_layer`` with ``LAYER=0``, 75,154 cells), each at ``48fc047`` and before at ``da9d0d1``. Not laid out this round: ``bfec_ldpc_codeword``, a large-lane job.
-- Window: the scheduler (6,228 cells) and the tracker (144,769) at ``e5529ba``, the commit stages (269,995) at ``93df988``, the delta queues (100,866) with the RTL of ``48fc047``, and the drain (65,533) at ``325ef47``. Laid out but not closed: the records part (125,162 cells at ``21c8d93``), whose third layout misses setup at WC by 39.1 ps (above). Not laid out: the syndrome store (690,384 cells) and the block memory (451,913 cells with 224 macros), whose layouts went past 5 GB in global placement and were stopped (above), and the window top. Neither part has parameters that would lay it out smaller without a change to its RTL, so both need a layout with the machine to itself.
+- Window: the scheduler (6,228 cells) and the tracker (144,769) at ``e5529ba``, the commit stages (269,995) at ``93df988``, the delta queues (100,866) with the RTL of ``48fc047``, and the drain (65,533) at ``325ef47``. The records part (125,162 cells) met both corners in its fourth layout, at ``2b7693c``. Not laid out: the syndrome store (690,384 cells) and the block memory (451,913 cells with 224 macros), whose layouts went past 5 GB in global placement and were stopped (above), and the window top. Neither part has parameters that would lay it out smaller without a change to its RTL, so both need a layout with the machine to itself.
 
-Every part listed but the records part met setup and hold at both corners, with no unrouted net and no router DRC violation, and was proved equal to its RTL. A part alone is timed against its own clock tree and its neighbours' budgets, so the window's paths between parts are closed only as far as the budgets and the routed port times agree (see below). The queue count no longer crosses from the delta queues into the commit decision within a cycle, because the commit stages register a count that the queues work out one cycle ahead (see the commit stages above). The pushes feed that look-ahead instead, budgeted at 1,240 ps out of the commit stages, which their layout of ``93df988`` meets, and at 1,285 ps into the queues, whose layout predates the look-ahead.
+Every part listed met setup and hold at both corners, with no unrouted net and no router DRC violation, and was proved equal to its RTL. A part alone is timed against its own clock tree and its neighbours' budgets, so the window's paths between parts are closed only as far as the budgets and the routed port times agree (see below). The queue count no longer crosses from the delta queues into the commit decision within a cycle, because the commit stages register a count that the queues work out one cycle ahead (see the commit stages above). The pushes feed that look-ahead instead, budgeted at 1,240 ps out of the commit stages, which their layout of ``93df988`` meets, and at 1,285 ps into the queues, whose layout predates the look-ahead.
 
 Crossings inside the window
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1049,10 +1080,10 @@ In the table the driver's time is the output arrival of its worst bit. The recei
      - n/a
      - figure missing
    * - stale returns (``o_ret_*``, ``i_ret_*``)
-     - commit stages, layout of the new RTL not finished
+     - commit stages, 1,509 (``o_ret_stale``)
      - scheduler, 278 (``i_ret_stale``)
-     - n/a
-     - figure missing
+     - 1,787
+     - fits, 246 ps to spare
    * - decoder inputs (``o_dec_*``, ``i_valid``, ``i_syn``)
      - syndrome store, not laid out
      - component decoders, not laid out in this round
@@ -1084,15 +1115,15 @@ In the table the driver's time is the output arrival of its worst bit. The recei
      - n/a
      - figure missing
    * - feed (``o_feed``, ``i_feed``)
-     - records, port times not taken (see below)
-     - commit stages, layout of the new RTL not finished
+     - records, port times of its fourth layout not finished
+     - commit stages, 1,096 (``i_feed``)
      - n/a
-     - figure missing
+     - figure missing, the records' budget sends the feed by 833 ps, which would make the sum 1,929
    * - commit bits (``o_commit``, ``i_commit``)
-     - commit stages, layout of the new RTL not finished
-     - records, port times not taken (see below)
+     - commit stages, 1,556 (``o_commit``)
+     - records, port times of its fourth layout not finished
      - n/a
-     - figure missing
+     - figure missing, the records' budget takes the commit bits until 1,783 ps, which would make the sum 1,806
    * - reliability reads (``o_rel_rd``, ``o_rel_lanes``)
      - records, port times not taken (see below)
      - block memory, not laid out
@@ -1104,28 +1135,28 @@ In the table the driver's time is the output arrival of its worst bit. The recei
      - n/a
      - figure missing
    * - queries (``o_query_ofs``, ``o_query_code``)
-     - commit stages, layout of the new RTL not finished
+     - commit stages, 551 (``o_query_ofs``), 901 (``o_query_code``)
      - tracker, 939 (``i_query_ofs``)
-     - n/a
-     - figure missing
+     - 1,490 for the offset
+     - fits for the offset, 543 ps to spare, and the tracker's time for the code was not read
    * - stale bits (``o_query_bit``, ``i_query_bit``)
      - tracker, 1,789 (``o_query_bit``)
-     - commit stages, layout of the new RTL not finished
+     - commit stages, 175 (``i_query_bit``)
+     - 1,964
+     - fits, 69 ps to spare
+   * - queue counts of the next cycle (``o_count_next``, ``i_dq_count_next``)
+     - delta queues, not laid out with the look-ahead
+     - commit stages, 442 (``i_dq_count_next``)
      - n/a
-     - figure missing
-   * - queue counts (``o_count``, ``i_dq_count``)
-     - delta queues, not laid out with their new budgets
-     - commit stages, layout of the new RTL not finished
-     - n/a
-     - figure missing
+     - figure missing, the count leaves the queues' look-ahead register
    * - marks (``o_mark``, ``i_mark``)
-     - commit stages, layout of the new RTL not finished
+     - commit stages, 714 (``o_mark``)
      - tracker, 1,218 (``i_mark``)
-     - n/a
-     - figure missing
+     - 1,932
+     - fits, 101 ps to spare
    * - pushes (``o_push``, ``i_push``)
-     - commit stages, layout of the new RTL not finished
-     - delta queues, not laid out with their new budgets
+     - commit stages, 1,166 (``o_push``)
+     - delta queues, not laid out with the look-ahead
      - n/a
      - figure missing
    * - query hits (``o_query_hit``, ``i_queued``)
@@ -1194,11 +1225,11 @@ In the table the driver's time is the output arrival of its worst bit. The recei
      - 1,294
      - fits, 738 ps to spare
 
-The records figure is from the records part's layout of its registered feed that was the latest one finished when this table was made, its third attempt, which misses setup at WC by 39.1 ps. Its port times were started but not finished, because the machine did not have the 3 GB free that the timer needed beside two other layouts. Only the pass state has a figure, from the layout's own report: its worst path at WC starts at ``i_tau[1]``, with 400 ps of input delay and -39.1 ps of slack, so the pass state may arrive until 360.9 ps, and the scheduler delivers it by 340.9 ps. That layout reads the records part's own new constraints, which take the pass state at 400 ps and the stripe events and decoder results at 1,200 ps and send the feed and the data-plane accesses by 833 ps and the reliability reads by 733 ps. The scheduler's and the block memory's budgets here follow those figures. ``syn/bfec_sc_win_rec.sdc`` in this tree is still the older file, which takes the pass state at 100 ps and leaves the stripe events and the records' outputs the unit budget, so against it the scheduler's pass state, the stripe events and the memory accesses do not add up. The commit stages' layout of their new RTL had not finished when this table was made, so every row of the commit stages lacks its routed figure. Their last layout, of ``48fc047``, delivered the queries at 1,056 ps and the marks by 728 ps and needed the stale bits by 1,828 ps.
+The pass-state row uses the records part's third layout, whose worst path at WC starts at ``i_tau[1]`` with 400 ps of input delay and -39.1 ps of slack, so the pass state may arrive until 360.9 ps, and the scheduler delivers it by 340.9 ps. The fourth layout of the records part meets both corners with the same input budget, so that row holds. Its port times (``make port-times-bfec_sc_win_rec``) did not finish in this round, so the records' side of the feed, the commit bits, the stripe events, the decoder results and the memory accesses is given by its budget only. The commit stages' rows come from their layout of ``93df988`` (``make port-times-bfec_sc_win_commit``).
 
-Three budget pairs do not add up, all on the commit stages' side of the tracker. ``syn/bfec_sc_win_commit.sdc`` gives the queries an output delay of 300 ps where the tracker takes them at 1,060 ps, gives the stale bits an input delay of 1,733 ps where the tracker delivers them by 1,823 ps, and leaves the marks the unit budget where the tracker takes them at 730 ps. The tracker's figures are those of the commit stages' last layout, so this loop is closed by routed figures only, and it has to be checked again on the commit stages' new layout. The commit stages' file was left as it is, because their RTL and constraints are changing at the same time.
+Three budget pairs do not add up, all on the commit stages' side of the tracker. ``syn/bfec_sc_win_commit.sdc`` gives the queries an output delay of 300 ps where the tracker takes them at 1,060 ps, gives the stale bits an input delay of 1,733 ps where the tracker delivers them by 1,823 ps, and leaves the marks the unit budget where the tracker takes them at 730 ps. The routed figures of both parts close all three (queries, stale bits and marks in the table), so this loop is closed by routed figures, not by the budgets.
 
-No crossing with routed figures on both sides misses. Most rows have no routed figure on one side: the syndrome store and the block memory have no layout (above), the component decoders were not laid out in this round, and the delta queues and the drain were not laid out again with their new budgets, because the layout lane was held by other layouts for the rest of this round. For these crossings the window's closure still rests on the budgets alone. The queue counts are the crossing most at risk. The last layouts of the queues and the commit stages left that path about 130 ps longer than the period (405 ps out of the queues with the unit budget on ``o_count``, and 1,747 ps from ``i_dq_count`` to the commit stages' decision registers), and the queues' budget now asks for the counts by 300 ps.
+No crossing with routed figures on both sides misses. Most rows have no routed figure on one side: the syndrome store and the block memory have no layout (above), the component decoders were not laid out in this round, and the delta queues and the drain were not laid out again with their new budgets. For these crossings the window's closure still rests on the budgets alone. The queue count no longer crosses within a cycle, since the commit stages register the count of the next cycle, and they take it with 1,141 ps to spare on their layout. The crossing most at risk is now the pushes into the queues' count look-ahead: the commit stages deliver them by 1,166 ps, and the queues' synthesis (``make synth-bfec_sc_win_dq`` at ``3deb312``) misses by 186 ps with an ideal clock on ``i_push`` into ``ahead_r`` at the 1,285 ps budget, and by 43 ps by its layout estimate, whose worst path is a register to ``o_wr``.
 
 Equivalence
 -----------
@@ -1565,9 +1596,9 @@ For the window parts the cycles are the four reset cycles and 16 checked cycles 
 
 ``75b9657`` is this branch with the window changes of ``d2e80f0`` merged, and the syndrome store, the check-node unit and the layer stage were not synthesized again for it. At ``48fc047`` the commit stages failed one check, synthesized and routed. In the first cycle after the one-cycle reset, bits of ``o_ev_refused`` were unknown (two in the synthesized netlist, one in the routed one), while every other check passed. The RTL gave zero in the same bench, as the window note requires from the cycle after the reset cycle, and a reset of two cycles cleared the netlist as well. A two-state run of the netlist with random start states and random known inputs gave zero events in that cycle after each of 300 one-cycle resets, so we took it for pessimism of four-state simulation rather than a fault. Probing the netlist between the reset edge and the next one showed where it came from. The second-stage need counts and over-limit bits (``p2_need_r``, ``p2_over_x_r``) are cleared in the netlist by a first-stage condition rather than by the reset, and that condition still came from before the reset, so they stayed unknown. So did the stage registers that are not reset (``p2_stale_r``, ``p2_cross_code_r``, ``p2_mark_code_r``), and the netlist's refusal count did not mask them by the candidate bits that the reset cleared. An ``if`` with an unknown condition takes its else branch in RTL simulation, which would hide the same unknown there.
 
-Commit ``4beddbc`` of the window holds the four event registers at zero in the cycle after a reset as well, so the unknown stage-2 registers no longer reach them in the first decision after it. The commit stages synthesized at ``75b9657`` pass all 33 checks, and so do the synthesized and routed commit stages of ``93df988``.
+Commit ``4beddbc`` of the window holds the four event registers at zero in the cycle after a reset as well, so the unknown stage-2 registers no longer reach them in the first decision after it. The commit stages synthesized at ``75b9657`` pass all 33 checks, and so do the synthesized and routed commit stages of ``93df988``. At ``3deb312``, with the queue count look-ahead, the synthesized commit stages and delta queues of ``make synth`` pass all 33 checks each, as does the linked netlist of the whole design (``make gls-reset-bfec_top``, 41 s, 7.0 GiB). With either of the two netlists in the RTL top the noise-free case passes (``make gls-unit-noise-free-bfec_sc_win_commit``, ``make gls-unit-noise-free-bfec_sc_win_dq``, 4,002 checks each).
 
-The routed delta queues, check-node unit and layer stage are layouts of ``make pnr-<module>`` from the RTL of ``48fc047`` in another build (the queues with the port budgets of that time), the schedule and tracker are layouts of ``e5529ba``, and the commit stages one of ``93df988``, each checked in its own build. All met both corners and were proved equal to their RTL. They were checked in place with ``GLS_PNR_BUILD``. The records part was routed from ``21c8d93`` in this build, with no unrouted net and no router DRC violation, but it misses setup at the slow corner by 39.1 ps, so its equivalence check was not run. Its reset check does not depend on timing and was run on that netlist. The layout folder of the drain's second attempt (``a83832a``, drain RTL as in ``325ef47`` and ``48fc047``) no longer holds ``6_final.v``, but the equivalence step's copy of it (``eq/in/net.v``) was kept. That copy was placed where ``GLS_PNR_BUILD`` expects the routed netlist and checked. The other parts have not been laid out. Every netlist here is well under a million cells and ran outside the large lane.
+The routed delta queues, check-node unit and layer stage are layouts of ``make pnr-<module>`` from the RTL of ``48fc047`` in another build (the queues with the port budgets of that time), the schedule and tracker are layouts of ``e5529ba``, and the commit stages one of ``93df988``, each checked in its own build. All met both corners and were proved equal to their RTL. They were checked in place with ``GLS_PNR_BUILD``. The records part was routed from ``2b7693c``, met both corners and was proved equal to its RTL, and its routed netlist passed the reset check in the same run of ``make pnr-bfec_sc_win_rec``. The layout folder of the drain's second attempt (``a83832a``, drain RTL as in ``325ef47`` and ``48fc047``) no longer holds ``6_final.v``, but the equivalence step's copy of it (``eq/in/net.v``) was kept. That copy was placed where ``GLS_PNR_BUILD`` expects the routed netlist and checked. The other parts have not been laid out. Every netlist here is well under a million cells and ran outside the large lane.
 
 To show that each bench can fail, a copy of each synthesized netlist (the window parts at ``75b9657``, the syndrome store and decoder modules at ``48fc047``) had one register's reset tied off: the reset input of the gate in front of each flop of that register was tied to its inactive value. The decoder modules have no reset, so there one register was kept from loading instead. These are deliberate test bugs, and the copies are not committed.
 
@@ -1732,6 +1763,8 @@ This is pessimism of four-state gate-level simulation, not a fault of a cell mod
 Whole netlist
 ~~~~~~~~~~~~~
 
+``make gls-top-noise-free`` runs the same noise-free case on the linked netlist, in four states from unknown flops and RAM words, and checks the eight control outputs in every cycle with ``+known_check``. On the linked netlist of ``3deb312`` it passed: four frames came out in order with none flagged or dropped and matched the model, and the control outputs were known in all 3,017 cycles out of reset (4,002 checks, 3 min 27 s, 9.3 GiB). The earlier attempts on ``cf9b300`` and ``202d781`` are kept below for the cause of their failure.
+
 ``make gls-top-noise-free`` runs the same noise-free case on the linked netlist. Two attempts were made on the linked netlist of ``cf9b300`` (5.2 million cells):
 
 - From a random two-state start, as in the RTL case, the simulator reached 22.9 GB in 3 min 9 s while compiling, and the run was stopped.
@@ -1745,7 +1778,7 @@ Not run
 -------
 
 - A verdict on the routed ``bfec_framer``. Its equivalence check in ``make pnr-bfec_framer`` ran to the wall budget of 3,600 s at ``d5d0657`` and ended without one (exit 2).
-- Layout of ``bfec_ldpc_dec`` and ``bfec_sc_window`` whole, and of ``bfec_ldpc_codeword``, the syndrome store, the block memory and the window top (see Units not laid out whole), the equivalence check of the records part's third layout, which missed setup, and a layout of the delta queues with the count look-ahead.
+- Layout of ``bfec_ldpc_dec`` and ``bfec_sc_window`` whole, and of ``bfec_ldpc_codeword``, the syndrome store, the block memory and the window top (see Units not laid out whole), and a layout of the delta queues with the count look-ahead.
 - ``bfec_rx_out`` again. Its layout describes ``202d781``, and since then only constants of ``bfec_pkg`` have changed among its sources.
 - Equivalence of any netlist of ``make synth`` before layout. The full design is not checked for equivalence as a whole.
 - The reset check on the routed syndrome store and block memory, which have not been laid out.
