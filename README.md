@@ -61,20 +61,48 @@ Each figure names the make target that measured it. The accuracy figures come fr
 
 The default suite runs these top-level cases over 40 frames.
 
-Synthesis, layout and equivalence results are in `doc/implementation.rst`, each with the commit it describes. `bfec_regs`, `bfec_bch_dec`, `bfec_outer_dec`, `bfec_rx_out`, `bfec_tx` and `bfec_handoff` were routed whole at both corners with no negative setup or hold slack, no unrouted net and no router DRC violation, and each routed netlist was proved equal to its RTL (`make pnr-<unit>`, `make eq-<unit>`). The register file, the component decoder, the outer decoder and the handoff were laid out at `48fc047`, the transmit path at `69cb6d3`, whose transmit RTL is that of `48fc047`, and the output stage at `202d781`. Sub-modules of the window and the inner decoder are synthesized and laid out as tops with the parameters and part constraints that `syn/modules.mk` names (`make pnr-<module>`). One check-node unit and one layer stage of the inner decoder, and the window's scheduler, delta queues, commit stages, tracker and drain, are routed with no negative slack at either corner, no unrouted net and no router DRC violation, and proved equal to their RTL. The synthesized netlist of every unit, the routed ones of `bfec_regs`, `bfec_bch_dec`, `bfec_outer_dec`, `bfec_rx_out`, `bfec_tx` and `bfec_handoff`, and the linked netlist of the whole design leave reset with every control output known when started from unknown state (`make gls-reset-<unit>`, `make gls-reset-bfec_top`). So do the synthesized netlists of the seven window parts that have control outputs, and the routed schedule, records, tracker, delta queues, commit stages and drain (`make gls-reset-<module>`, `make gls-reset-routed-<module>`). The reset check also applies a one-cycle reset after unknown inputs. There the commit stages' netlists of `48fc047` showed refusal-count bits unknown for one cycle, which the commit stages' change of `4beddbc` cleared on a new synthesis. Their routed netlist predates that change. The check-node unit and layer stage of the inner decoder, which have no reset, leave every output known once the first word has passed, synthesized and routed (`make gls-reset-<module>`, `make gls-reset-routed-<module>`). `make synth` synthesizes every unit alone and times `bfec_top` linked over their netlists, and the linked netlist runs the top-level noise-free case from unknown state (`make gls-top-noise-free`). The framer's lock hysteresis and the delta queues' freedom from lost updates are proved without a depth bound by `make formal`, and the commit stages with the queues to a depth of 8 cycles. `make mutants` applies 30 one-line RTL faults to copies of the design, each against its own test.
+## Implementation
+
+Every unit but the inner decoder and the window is synthesized and laid out whole at both corners (`make pnr-<unit>`). The inner decoder (1.8 million cells) and the window (2.1 million cells and 224 macros) are laid out as parts with the parameters and part constraints that `syn/modules.mk` names (`make pnr-<module>`). `make pnr` runs every one of these layouts in turn outside CI, and `make pnr-table` reads their reports into a table. The state of each layout on main:
+
+| Block | RTL laid out | WC setup (ps) | BC hold (ps) | Routed netlist equal to RTL | Routed reset check |
+|---|---|---|---|---|---|
+| `bfec_regs` | `48fc047` | 144.5 | 15.8 | proved | passed |
+| `bfec_bch_dec` | `48fc047` | 841.4 | 26.3 | proved | passed |
+| `bfec_outer_dec` | `48fc047` | 305.4 | 13.4 | proved | passed |
+| `bfec_rx_out` | `202d781` | 103.4 | 9.6 | proved | passed |
+| `bfec_tx` | `69cb6d3` | 41.4 | 13.9 | proved | passed |
+| `bfec_handoff` | `48fc047` | 44.7 | 10.3 | proved | passed |
+| `bfec_framer` | `d5d0657` | 47.3 | 9.5 | no verdict in 60 min | passed |
+| window scheduler `bfec_sc_win_sched` | `e5529ba` | 22.4 | 25.6 | proved | passed |
+| window records `bfec_sc_win_rec` | `2b7693c` | 65.6 | 11.4 | proved | passed |
+| window commit stages `bfec_sc_win_commit` | `93df988` | 24.4 | 10.8 | proved | passed |
+| window tracker `bfec_sc_win_track` | `e5529ba` | 33.3 | 87.1 | proved | passed |
+| window delta queues `bfec_sc_win_dq` | `edc7dec`, before the count look-ahead | 493.2 | 33.9 | proved | passed |
+| window drain `bfec_sc_win_drain` | `a83832a` | 662.7 | 18.5 | proved | passed |
+| window syndrome store, block memory, window top | not laid out | | | | |
+| decoder check-node unit `bfec_ldpc_cnu` | `da91404` | 306.5 | 13.8 | proved | passed |
+| decoder layer stage `bfec_ldpc_layer` | `346debc` | 428.6 | 24.6 | proved | passed |
+| decoder codeword `bfec_ldpc_codeword` | not laid out | | | | |
+
+Every layout in the table routed every net with no router DRC violation. The figures, run times, the window's crossings and the gate-level results are in `doc/implementation.rst`. `make synth` synthesizes every unit alone and times `bfec_top` linked over their netlists. Its last run, at `3deb312`, is described under Known issues and in `doc/implementation.rst`. The synthesized netlist of every unit and the linked netlist of the whole design at `3deb312` leave reset with every control output known when started from unknown state (`make gls-reset-<unit>`, `make gls-reset-bfec_top`), and the linked netlist runs the top-level noise-free case from unknown state (`make gls-top-noise-free`). The framer's lock hysteresis and the delta queues' freedom from lost updates are proved without a depth bound by `make formal`, and the commit stages with the queues to a depth of 8 cycles. `make mutants` applies 30 one-line RTL faults to copies of the design, each against its own test.
 
 ## Known issues
 
-- The requirement that frames are neither lost nor stalled at 100% input valid with tready low one cycle in eight cannot be met with these ports: a frame is 239 beats and the port carries 224 beats per 256 cycles. Frames are dropped whole and counted, from frame 16 on (`make test-top-bp-full`).
-- `test-top-circulant-burst` fails: inverting exactly the 32 scattered bits of one information circulant gives another inner codeword, so its bits are marked reliable and the veto blocks their correction. The frame is flagged, never passed wrong. No contiguous burst produces this pattern.
-- The burst rule marks codewords by runs of saturated LLRs, so it relies on the input scale that the interface sets (a noise-free bit at +-12). At that scale it marks 0.15% of codewords at pre-FEC BER 1e-2 and 0.10% at 5e-3 under AWGN, and every codeword touched by a saturated burst of 10 or more LLRs. At 14 and 16 steps per unit amplitude the share at 1e-2 grows to 7.7% and 46% (`make test-model-burst`). A wrong-sign burst that is not saturated is marked only where a codeword fails 20 or more checks.
-- The framer's slip test reads the parity of three codewords. At pre-FEC BER 5e-2 a burst over the alignment word is taken for a slip about 4% of the time, by estimate, and about 6% of real slips are missed at the first word.
-- A wrong-sign burst over all of codeword 0 of the first frame that the framer's hunt meets also inverts the zero bits of the header, so the hunt takes an inverted candidate and the lock comes three frames after the burst (`make test-framer-burst`).
-- The pre-FEC BER window is counted in frames at the handoff, so its inner corrections are exactly those of its frames, but staircase flips and outer corrections are added when they happen, up to about six frames later.
-- A decode of the oldest set that the window refuses for lack of queue room is never decoded again, because that pass is the last one that holds the set. Refusals are counted (`CNT_REFUSED`). A refusal comes either from inputs already queued or in flight that leave a bank too little room, or from one decision that brings a bank more inputs than that room, even with every queue empty (`make test-window-refuse-empty`, `make test-window-refuse-five`). In the reference model at pre-FEC BER 1e-2 under AWGN (7,000 frames, seed 1, `make perf-refusals MODEL_JOBS=2`), 7 decodes were refused, about one in 1,000 frames, each from one decision alone with nothing queued in the banks it touched, and none of the oldest set, and the output was the same bit for bit with the rule turned off. At 5e-3 there was no refusal, and at 1.4e-2 there were 0.15 a frame, still none of the oldest set and with the same output (`doc/arch/window.rst`).
-- The commit-stage proof is bounded at 8 cycles (`make formal-window`). A code read while its delta waits in the queue's input stage needs 10 cycles, so that case rests on `test-window-staged`, `test-window-stale-edges` and the bound assertions that every window case runs. A run of the same proof to 11 cycles, which reaches a code issued again two cycles after its decision, passed outside CI. The queue input stage was reviewed only after its RTL had been written (`doc/design_review.rst`). That no queue ever needs more than its four entries is checked by a bench assertion in every window case, not proved.
-- The full run of `make synth` describes commit `325ef47`: 5.40 million cells, 740,481 flops, and a link that peaks at 6.3 GiB. With an ideal clock, unbuffered nets and wires estimated from the area of the whole design, its worst paths lie inside the window, from the records part to the block memory (-1,315 ps), and two top-port paths miss, `i_rx_tready` into the output stage by 83 ps and `i_rst_n` into the register file by 16 ps. Every path between two units keeps positive slack since the receive reset and the handoff's block strobes got one register copy for each load group. No layout of the top or of the window has been run to show that the remaining paths close. The RTL has registered the crossing from the records part to the block memory since (`64006b1`), and `make synth` has not been run again.
-- `bfec_ldpc_dec` (1.8 million cells) and `bfec_sc_window` (2.1 million) have not been laid out whole: scaled from the handoff, the inner decoder alone would need about 29 GB and over two hours, on a machine of 24 GB. `bfec_framer` misses setup at the slow corner in both of its layouts, each with no DRC violation and hold met at both corners. The inputs' 20 ps minimum delay is taken from an ideal launching clock while the clock reaches the input registers over 440 ps late, so hold repair puts about 450 ps of buffers behind every input. The first layout (`325ef47`) missed by 77.3 ps on the paths from `i_valid` to the enables of the input word register. At `a58a634` that register loads in every cycle, with outputs unchanged, and the second layout (`make pnr-bfec_framer PNR_CORES=6`, 1 h 11 min, 10.0 GiB) misses by 81.0 ps (total -183.6 ps) on three paths from `i_rst_n` to the reset of the configuration copies `n_lock_r`, `n_loss_r` and `thresh_r`. Their reset values are never read, so loading them without a reset should close these paths, but that has not been tried. Its routed netlist has not been proved equal to the RTL (`make eq-bfec_framer` was stopped after 14 min 30 s without a verdict). The routed netlist leaves reset with every control output known (`make gls-reset-routed-bfec_framer`). The layout of `bfec_rx_out` describes `202d781`. The handoff, laid out again at `48fc047`, keeps 44.7 ps of setup at the slow corner on a path from `i_cw` that hold repair lengthened by 911 ps, because its clock arrives 348 ps late, the same cause as the framer's miss. Of the window parts the scheduler, delta queues, commit stages and tracker (with the RTL of `48fc047`) and the drain (at `325ef47`) are laid out alone and meet both corners, the tracker in its second attempt. All but the scheduler read constraints for the part alone (`syn/bfec_sc_win_*.sdc`), which give each port shared inside the window the time its neighbour leaves it, and the inputs a minimum delay behind the window's clock tree. The records part misses setup at the slow corner by 39.1 ps in its third layout (`21c8d93`, `make pnr-bfec_sc_win_rec`), from `i_tau` into its feed registers, because hold repair put 230 ps of buffers on the input and the ring select crosses a core spread for 35,473 pins. Its feed now leaves registers, so the earlier path from `i_q_last` to `o_feed` is gone. Put together, the layouts of the delta queues and the commit stages leave the queue-count path between them about 130 ps longer than the period at the slow corner. The syndrome store, the block memory, the window top and the inner decoder's `bfec_ldpc_codeword` are not laid out, and the commit-stage layout predates the event-register change of `4beddbc`. The units keep their constraints.
-- By the synthesis estimate the framer's worst path, the aligner's fine select into `o_llr`, keeps 99 ps at `a58a634` (`make synth-bfec_framer`), where its two aligner selects kept 41 and 46 ps at `325ef47`. Timed as parts alone, the window's commit decision, grouping stage and queue merge 43, 44 and 71 ps after their second restructure (`make synth-bfec_sc_win_commit`, `make synth-bfec_sc_win_dq`, with the part port budgets of `syn/bfec_sc_win_commit.sdc` and `syn/bfec_sc_win_dq.sdc`), and the decision path 15 ps when the commit stages were synthesized again at `4beddbc`, all below the 100 ps that a unit should keep. Synthesis spends spare time on area, and with 100 ps more setup uncertainty both window parts still meet the clock, so these figures do not show logic that is too deep. The records part, with its own port budgets (`syn/bfec_sc_win_rec.sdc`), meets the clock with 2 ps at `ffac77c`, on the path from the schedule's cycle into its feed registers (`make synth-bfec_sc_win_rec`), and the block memory keeps 30 ps under the unit budget (`make synth-bfec_sc_win_mem`). The window top, built with its parts as black boxes, missed by 188 ps between the records part and the block memory at `325ef47` and meets the clock with 144 ps at `7d6b20d` (`make synth-bfec_sc_window`). No margin for synthesis has been added to the common constraints.
-- The gate-level cases describe the netlists of `325ef47`, except the framer's own noise-free and reset cases (`make gls-unit-noise-free-bfec_framer`, `make gls-reset-bfec_framer`), which describe `a58a634`. `make gls-top-noise-free` passes on the whole linked netlist from unknown state, and `make gls-unit-noise-free-<unit>` on every unit and every window part. The commit stages and the delta queues pass on their netlists of `75b9657`, with the one window assertion that reads their registers by name compiled out for those two runs. Two earlier attempts on `cf9b300` failed, the first for memory and the second on unknown output data, traced to the block memory's lane fields and fixed in the RTL.
-- CI takes longer than the half hour we aim at. The whole `.ci/run` passed in a fresh clone of `3ac7f9b` with an empty HOME in 2,820 s (47 minutes) on 8 cores, with a layout beside it for its first 20 minutes: lint 129 s, elab 14 s, formal 271 s and mutants 108 s beside coverage (2,107 s), then the test suite 713 s (130 passed, the one listed known failure). An earlier run at `4fe09ee`, with the machine to itself and five top-level cases fewer, took 2,317 s. It was not measured on two cores, where the CPU time of the coverage step alone gives about 76 minutes. Coverage in the run of `3ac7f9b` met 90% in every unit, in `bfec_top` and in the whole RTL (2,945 of 2,945 lines and 1,044 of 1,045 branches after the exclusions of `dv/coverage/exclusions.txt`), and 78 of 105 cover bins were hit. The missed bins are crosses of APB access and error, crosses of impairment kind and placement, and the kind used only by `circulant-burst`. `x-start` runs only in the simulator, because it needs a four-state start. Details in `doc/coverage.rst`, whose tables describe an earlier run.
+Each line gives the state and the reason, and the document named holds the details.
+
+- 100% input valid with tready low one cycle in eight drops frames whole from frame 16, because a frame is 239 beats and the port carries 224 beats in 256 cycles (`make test-top-bp-full`, counted in `CNT_DROPPED`).
+- `test-top-circulant-burst` fails and is listed in `dv/known_failures.txt`: inverting exactly the 32 scattered bits of one information circulant gives another inner codeword, which is marked reliable, so the veto blocks its correction and the frame is flagged, never passed wrong.
+- The burst rule marks 0.15% of codewords at pre-FEC BER 1e-2 at the input scale the interface sets (a noise-free bit at +-12), and 46% at 16 steps per unit amplitude, because it counts runs of saturated LLRs (`make test-model-burst`, `doc/arch/handoff.rst`).
+- The framer's slip test takes a burst over the alignment word for a slip about 4% of the time at pre-FEC BER 5e-2 and misses about 6% of real slips at the first word, by estimate, because it reads the parity of only three codewords (`doc/arch/framer.rst`).
+- A wrong-sign burst over all of codeword 0 of the first frame that the hunt meets delays lock to three frames after the burst, because it also inverts the header's zero bits that qualify a candidate (`make test-framer-burst`).
+- The pre-FEC BER window adds staircase flips and outer corrections when they happen, up to about six frames after their frame, because only the inner corrections are counted by frame at the handoff (`doc/regs.rst`).
+- A decode of the oldest set that the window refuses for lack of queue room is never decoded again, because that pass is the last to hold the set. The model saw 7 refusals in 7,000 frames at pre-FEC BER 1e-2, none of the oldest set and with output equal to that without the rule (`make perf-refusals MODEL_JOBS=2`, `doc/arch/window.rst`).
+- The commit-stage proof is bounded at 8 cycles in `make formal`, because the run to 11 cycles, which reaches every case the window notes name, takes 37 min 35 s (passed outside CI). That no queue needs more than its four entries is checked by assertion in every window case, not proved (`doc/arch/window.rst`).
+- `bfec_ldpc_dec` and `bfec_sc_window` are not laid out whole, and of their parts the codeword, the syndrome store and the block memory are not laid out, because each needs more memory than a layout run beside other jobs had on a 24 GB machine. The store and the memory were stopped in global placement at 5.1 and 5.4 GB (`doc/implementation.rst`).
+- The pushes into the delta queues' count look-ahead miss by 186 ps with an ideal clock, and the queues miss by 43 ps by the layout estimate of synthesis (`make synth-bfec_sc_win_dq`), because the look-ahead compares each push with every queued target in the cycle the push arrives. The queues have not been laid out with the look-ahead.
+- Most crossings between window parts have a routed figure on one side only, because the store, the memory and the decoders are not laid out and the queues and drain not at their new budgets. Every crossing with routed figures on both sides fits (`doc/implementation.rst`, Crossings inside the window).
+- The routed framer has not been proved equal to its RTL, because the equivalence check ended without a verdict at its 60-minute budget, at 14.7 GB (`make eq-bfec_framer`).
+- In the linked timing of `make synth` every path between two units and between two window parts keeps positive slack, but the window top's slot table register misses by up to 1,456.6 ps into the commit stages, records, tracker, scheduler and drain, because its unbuffered net drives about 190 loads, while the routed commit stages accept it until 343 ps. `i_rx_tready` into the output stage (-83.0 ps) and `i_rst_n` into the register file (-16.4 ps) miss only there, both positive in their routed units (`doc/implementation.rst`, Full design).
+- The layout of `bfec_rx_out` describes `202d781`. Only package constants that it does not read have changed among its sources since, and its synthesis at this RTL gives the same cells and estimate, but it has not been laid out again.
+- CI takes longer than the half hour aimed at. The whole `.ci/run` last finished at `3ac7f9b`, in 2,820 s on 8 cores with an empty HOME. At `390e79f`, the RTL of this state, a fresh clone with an empty HOME passed lint, elab, every proof and the mutants (29 of 30 killed, M30 waived) beside other jobs, and `make test` in a second fresh clone passed (132 passed, the one listed known failure). Its coverage step had passed 84 of 123 cases with none failed when the run was stopped, so no coverage figure of this state is given, and `doc/coverage.rst` describes earlier runs.
