@@ -217,7 +217,7 @@ The framer counts, on every valid word, the mismatches between the hard decision
 
 A hit at offset ``o`` qualifies when it is the lowest hit among offsets ``32g..32g+31`` with ``g = o div 32``, and at most 22 of the 88 zero bits of the header (row 0 columns 168..255, lanes ``o+200..o+287`` of the same two words) read as 1 in the hit's polarity. A bit reads as 1 when its LLR is below zero for a normal hit and above zero for an inverted one, so a zero LLR reads as 0 either way.
 
-A window that passes both tests (possible only for ``T`` of 64 or more) counts as a normal hit in HUNT, and as a hit of the recorded polarity in PRESYNC and LOCK. The word whose check returns the machine to HUNT is not searched again, and the hunt resumes with the next valid word. A slip clears the miss count. An ``n_lock`` or ``n_loss`` of 0 acts as 1. The slip test takes the hard decisions of the LLRs as they would leave the framer in the current polarity, so an erased (zero) LLR reads as 0 in either polarity.
+The word whose check returns the machine to HUNT is not searched again, and the hunt resumes with the next valid word. A slip clears the miss count. An ``n_lock`` or ``n_loss`` of 0 acts as 1. The slip test takes the hard decisions of the LLRs as they would leave the framer in the current polarity, so an erased (zero) LLR reads as 0 in either polarity.
 
 Frames are released only in LOCK, beginning with the frame whose alignment word completed the lock, and a frame that meets the ``N_LOSS``-th miss is not released. When lock is lost, the end of the stream is marked inside the receive path in the slot where that frame's first word would have left, so the last released frame is finished without a right neighbour. A released frame leaves the framer as 256 words, each the frame-aligned lanes ``o..1151`` of one valid word and ``0..o-1`` of the next. Under inverted polarity every LLR is negated, and -16 becomes +15. The slip test reads the parity checks of codewords 1, 2 and 3 because a burst over the alignment word does not invert them, while a real slip does.
 
@@ -260,7 +260,7 @@ Receive configuration
      - receive path enabled; clearing it holds the receive path in reset
    * - ``fr_thresh`` (``T``)
      - 24
-     - accepted alignment-word mismatches
+     - accepted alignment-word mismatches, at most 63, because from 64 on a window of zero LLRs is a hit and a loss of signal never loses lock
    * - ``n_lock``
      - 2
      - consecutive hits to lock, counting the first
