@@ -209,15 +209,15 @@ The framer counts, on every valid word, the mismatches between the hard decision
    * - State
      - Behaviour
    * - HUNT
-     - takes the lowest offset whose hit qualifies (below), records offset and polarity, and moves to PRESYNC with one hit counted. A word with no qualified hit gives no hit
+     - takes the lowest offset whose hit qualifies (below), records offset and polarity, and moves to LOCK at once when ``N_LOCK`` is 0 or 1, otherwise to PRESYNC with one hit counted. A word with no qualified hit gives no hit
    * - PRESYNC
      - checks only the recorded position, 256 valid words after the last one. A hit of the recorded polarity counts, and ``N_LOCK`` consecutive hits move to LOCK. Anything else returns to HUNT
    * - LOCK
-     - checks only the locked position. A normal hit clears the miss count. An inverted hit is a slip when the other three codewords of the frame's first word fail more than 48 of their 96 checks in the current polarity: the polarity toggles from that frame on and a slip is counted. Any other result is a miss, and ``N_LOSS`` consecutive misses return to HUNT
+     - checks only the locked position, on the hard decisions as received, as in HUNT. A hit of the current polarity clears the miss count. A hit of the other polarity is a slip when the other three codewords of the frame's first word fail more than 48 of their 96 checks in the current polarity: the polarity toggles from that frame on and a slip is counted. Any other result is a miss, and ``N_LOSS`` consecutive misses return to HUNT
 
 A hit at offset ``o`` qualifies when it is the lowest hit among offsets ``32g..32g+31`` with ``g = o div 32``, and at most 22 of the 88 zero bits of the header (row 0 columns 168..255, lanes ``o+200..o+287`` of the same two words) read as 1 in the hit's polarity. A bit reads as 1 when its LLR is below zero for a normal hit and above zero for an inverted one, so a zero LLR reads as 0 either way.
 
-The word whose check returns the machine to HUNT is not searched again, and the hunt resumes with the next valid word. A slip clears the miss count. An ``n_lock`` or ``n_loss`` of 0 acts as 1. The slip test takes the hard decisions of the LLRs as they would leave the framer in the current polarity, so an erased (zero) LLR reads as 0 in either polarity.
+The word whose check returns the machine to HUNT is not searched again, and the hunt resumes with the next valid word. A slip clears the miss count. An ``n_lock`` or ``n_loss`` of 0 acts as 1. Only the slip test takes the hard decisions of the LLRs as they would leave the framer in the current polarity, so an erased (zero) LLR reads as 0 in either polarity.
 
 Frames are released only in LOCK, beginning with the frame whose alignment word completed the lock, and a frame that meets the ``N_LOSS``-th miss is not released. When lock is lost, the end of the stream is marked inside the receive path in the slot where that frame's first word would have left, so the last released frame is finished without a right neighbour. A released frame leaves the framer as 256 words, each the frame-aligned lanes ``o..1151`` of one valid word and ``0..o-1`` of the next. Under inverted polarity every LLR is negated, and -16 becomes +15. The slip test reads the parity checks of codewords 1, 2 and 3 because a burst over the alignment word does not invert them, while a real slip does.
 
