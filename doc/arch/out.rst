@@ -236,6 +236,5 @@ A trial synthesis at the slow corner (RVT, SS) met the 2.083 ns clock by the syn
 Open points
 ~~~~~~~~~~~
 
-- The drop rule, the closing beat's contents and the fate of a beat held across a disable are decided here, and the interface specification does not yet state them.
 - A block whose header sets the stream-start flag, or the first block of a stream, is not checked, and a wrong correction in it shows up only in the next block's check, as the specification accepts.
 - Results must arrive in codeword order, every codeword of a block must get one, and the outer latency must stay at or below 90 cycles. All three are asserted, not handled.
