@@ -73,7 +73,9 @@ Row pair ``q`` of a codeword (``q = pair mod 16``) holds bits ``958q`` to ``958q
 Key equation
 ~~~~~~~~~~~~
 
-The solver is the inversionless Berlekamp-Massey algorithm. With ``S2i = Si^2`` every discrepancy of an even step is zero, so only the four odd steps ``r = 1, 3, 5, 7`` are built. Each computes the discrepancy ``delta`` over ``S1..S8`` and then ``Lambda' = gamma Lambda + delta C``, where the correction polynomial ``C`` is kept already multiplied by ``x``. On a length change ``C`` becomes ``x^2 Lambda``, ``gamma`` becomes ``delta`` and ``L`` becomes ``r - L``; otherwise ``C`` becomes ``x^2 C``. Step 1 has no multiply and takes one stage; the other three take two each (discrepancy, then update). The result is ``Lambda(x) = c prod(1 + X x)`` with ``c != 0`` and the register length ``L <= 4``. Polynomials are kept to degree 4, which is exact because every term past ``L`` is zero whenever it is used.
+The solver is the inversionless Berlekamp-Massey algorithm. With ``S2i = Si^2`` every discrepancy of an even step is zero, so only the four odd steps ``r = 1, 3, 5, 7`` are built. Each computes the discrepancy ``delta`` over ``S1..S8`` and then ``Lambda' = gamma Lambda + delta C``, where the correction polynomial ``C`` is kept already multiplied by ``x``. On a length change ``C`` becomes ``x^2 Lambda``, ``gamma`` becomes ``delta`` and ``L`` becomes ``r - L``; otherwise ``C`` becomes ``x^2 C``. Step 1 has no multiply and takes one stage; the other three take two each (discrepancy, then update). For four errors or fewer the result is ``Lambda(x) = c prod(1 + X x)`` with ``c != 0``, and the register length ``L`` is the number of errors. Polynomials are kept to degree 4, which is exact for ``L <= 4`` because every term past ``L`` is zero whenever it is used.
+
+More errors can leave ``L`` from 5 to 7, because step ``r`` can raise the length to ``r``. With ``S1 = S3 = 0`` and ``S5 != 0``, for example, ``L`` is 5 after step 5, and it is also 5 when ``L = 2`` after step 3, the discrepancy of step 5 is zero and that of step 7 is not. The 3-bit length holds every such value, and the decoder fails it (see Failure), so the truncated polynomial never gives a result. The solver asserts that step ``r`` leaves ``L <= r``.
 
 Roots
 ~~~~~
@@ -112,10 +114,13 @@ Failure
 
 The codeword fails, with ``count`` and every position zero, when
 
+- ``L > 4``, which only more than four errors leave,
 - ``Lambda_L = 0``: the degree is below the register length,
 - the affine equation has no solution or a kernel of the wrong dimension, which covers repeated roots and roots outside the field,
 - the number of roots left after dropping the padding roots differs from ``L``,
 - a root lies outside the 15,328 kept bits.
+
+The affine solver tests the first two (``deg_ok``). An assertion in ``bfec_outer_dec`` pairs every locator with its result, since results keep locator order, and requires every ``L > 4`` to end in a failure with ``count`` and every position zero.
 
 ``L = 0`` means every syndrome is zero, and the codeword is clean. Every success returns a pattern whose syndrome is the codeword's syndrome, so, as with the component decoder, five or more errors give a failure or a miscorrection, and the tests require the reference model to agree in both cases.
 

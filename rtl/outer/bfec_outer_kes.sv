@@ -15,6 +15,13 @@ module bfec_outer_kes
   // Only odd steps are run: with S(2i) = S(i)^2 every even discrepancy is zero.
   localparam int unsigned STAGES = 2 * OUTER_T - 1;
 
+  // Step r can raise the register length to r, so more than OUTER_T errors can leave up to
+  // 2 OUTER_T - 1. The decoder fails every length above OUTER_T.
+  if (2 * OUTER_T - 1 >= 1 << DEG_W) begin : g_length_width_check
+    $error("bfec_outer_kes: DEG_W %0d cannot hold a register length of %0d", DEG_W,
+           2 * OUTER_T - 1);
+  end
+
   logic [STAGES:1] valid_r;
 
   always_ff @(posedge i_clk) begin
@@ -109,8 +116,11 @@ module bfec_outer_kes
 
 `ifndef SYNTHESIS
   // ASSERTIONS
-  a_length :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> o_loc.deg <= DEG_W'(OUTER_T));
+  for (genvar k = 0; k < OUTER_T - 1; k++) begin : g_length_bound
+    a_length_step :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        valid_r[2*k+1] |-> iter_r[k].len <= DEG_W'(2 * k + 1));
+  end
 
   a_nonzero_constant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> o_loc.lambda[0] != '0);

@@ -8,7 +8,7 @@ package bfec_outer_pkg;
   localparam int unsigned PAIR_IN_CW_W = $clog2(PAIRS_PER_CW);
   localparam int unsigned CW_W = $clog2(OUTER_CW);
   localparam int unsigned NSYN = OUTER_T;  // S1, S3, S5, S7
-  localparam int unsigned DEG_W = 3;  // locator degree 0..4
+  localparam int unsigned DEG_W = 3;  // register length 0..7
   localparam int unsigned OUTER_EXP_MAX = OUTER_N - 1;  // largest locator exponent of a kept bit
   localparam int unsigned SLOTS = OUTER_T;  // solutions of one codeword in the root lane
   localparam int unsigned SLOT_W = $clog2(SLOTS);
