@@ -471,6 +471,8 @@ Every window case also requires every pass to end within 250 cycles and runs the
      - 16 blocks, most codewords with about half their bits flipped
    * - ``test-outer-flow``
      - 12 blocks with valid gaps, resets in mid-block and a random initial state
+   * - ``test-outer-long-locator``
+     - every other codeword with a pattern of more than four errors that leaves the register length at 5 to 7, ``S1 = S3 = 0`` with ``S5 != 0`` among them. Each must fail
 
 .. list-table:: Output stage (``dv/units/out``, every beat and drop decision against its own scoreboard and the model)
    :header-rows: 1

@@ -179,3 +179,7 @@ The unit tests are in ``dv/units/outer``. The testbench encodes every codeword i
      - 16 blocks, most codewords with about half their bits flipped (random syndromes), the rest with 5 to 8 errors
    * - ``test-outer-flow``
      - 12 blocks of 0 to 8 errors with random valid gaps, a reset in mid-block in two of them and a random initial state
+   * - ``test-outer-long-locator``
+     - 4 blocks whose even codewords carry the 32 patterns of ``dv/tests/cases/outer_long_locator.txt`` (13 to 32 errors each) and whose odd codewords carry 0 to 4 errors. Eight patterns each give ``S1 = S3 = 0`` with ``S5 != 0`` (``L = 5``), ``L = 2`` after step 3 with a zero discrepancy at step 5 and a nonzero one at step 7 (``L = 5``), ``L = 1`` through step 5 (``L = 6``), and ``S1 = S3 = S5 = 0`` with ``S7 != 0`` (``L = 7``). The model must fail every pattern, and the solver's ``L`` must be the one in the file
+
+``dv/units/outer/gen_long_locator.py`` writes the case file with galois (``build/model/venv/bin/python dv/units/outer/gen_long_locator.py dv/tests/cases/outer_long_locator.txt``, seed 7). It builds each pattern as a multiple of the minimal polynomials of the syndromes that must vanish, plus one or two errors for the kinds that need them, checks its class and length with a Berlekamp-Massey solver of its own, and requires galois's decoder to fail it. No pattern of four errors or fewer has any of these syndromes, so failure is the only right result.

@@ -59,12 +59,27 @@ module bfec_outer_tb;
   int unsigned outcomes[3];
   item_t pending[$];
   string test_case;
+  string pattern_path;
   int unsigned blocks;
   int unsigned gap_percent;
+
+  // Patterns of case long-locator, read from the case file. Each has more than four errors and
+  // leaves the solver's register length above four: S1 = S3 = 0 with S5 != 0, or a length of 2
+  // or less through step 5 that step 7 raises. No pattern of four errors or fewer has such a
+  // syndrome (with S1 = S3 = 0 it would be a nonzero word of weight below 5 in the double-error
+  // correcting code, and otherwise a shorter register would generate S1..S8), so every one of
+  // them is uncorrectable.
+  string pattern_kind[$];
+  int unsigned pattern_length[$];
+  int unsigned pattern_first[$];
+  int unsigned pattern_bits[$];
+  int unsigned patterns_used = 0;
+  int unsigned length_due[$];  // register length expected of each codeword, in order
 
   byte unsigned block[ROWS*COLS];
   byte unsigned codeword[OUTER_N];
   item_t block_items[OUTER_CW];
+  int unsigned block_lengths[OUTER_CW];
 
   // Field tables for building patterns whose locators sum to zero (S1 = 0)
   localparam int unsigned FIELD_ORDER = 16383;
@@ -110,7 +125,7 @@ module bfec_outer_tb;
 
   function automatic int unsigned draw_weight();
     case (test_case)
-      "correctable": return $urandom_range(OUTER_T);
+      "correctable", "long-locator": return $urandom_range(OUTER_T);
       "beyond": return $urandom_range(2 * OUTER_T, OUTER_T + 1);
       "dense": return $urandom_range(3) == 0 ? $urandom_range(2 * OUTER_T, OUTER_T + 1) : OUTER_N;
       default: return $urandom_range(2 * OUTER_T);
@@ -156,6 +171,32 @@ module bfec_outer_tb;
     for (int unsigned k = 0; k < OUTER_PAR; k++) codeword[OUTER_N-1-k] = 8'(rem[k]);
   endtask
 
+  task automatic read_patterns(input string path);
+    int fd;
+    int count;
+    int length;
+    int weight;
+    int bit_index;
+    string kind;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    if ($fscanf(fd, "%d", count) != 1 || count <= 0) $fatal(1, "%s: no pattern count", path);
+    for (int n = 0; n < count; n++) begin
+      if ($fscanf(fd, "%s %d %d", kind, length, weight) != 3) $fatal(1, "%s: pattern %0d cut", path, n);
+      pattern_kind.push_back(kind);
+      pattern_length.push_back(length);
+      pattern_first.push_back(pattern_bits.size());
+      for (int k = 0; k < weight; k++) begin
+        if ($fscanf(fd, "%d", bit_index) != 1 || bit_index < 0 || bit_index >= OUTER_N) begin
+          $fatal(1, "%s: bad bit in pattern %0d", path, n);
+        end
+        pattern_bits.push_back(bit_index);
+      end
+    end
+    pattern_first.push_back(pattern_bits.size());
+    $fclose(fd);
+  endtask
+
   // Encodes one block, corrupts every codeword and records what the model makes of it.
   task automatic build_block();
     int unsigned weight;
@@ -164,6 +205,8 @@ module bfec_outer_tb;
     int syn[OUTER_T];
     int pos[OUTER_T];
     int found;
+    int unsigned length;
+    int unsigned pattern;
     item_t item;
 
     // Columns past the information region are random and must not matter.
@@ -180,8 +223,18 @@ module bfec_outer_tb;
       for (int unsigned i = 0; i < OUTER_N; i++) block[block_index(cw, i)] = codeword[i];
 
       weight = draw_weight();
+      length = weight;
       positions.delete();
-      if (weight == OUTER_N) begin
+      pattern = 0;
+      if (test_case == "long-locator" && cw % 2 == 0) begin
+        pattern = patterns_used % pattern_kind.size();
+        patterns_used++;
+        for (int unsigned k = pattern_first[pattern]; k < pattern_first[pattern+1]; k++) begin
+          block[block_index(cw, pattern_bits[k])] ^= 8'd1;
+        end
+        weight = pattern_first[pattern+1] - pattern_first[pattern];
+        length = pattern_length[pattern];
+      end else if (weight == OUTER_N) begin
         // about half the bits flipped, an essentially random syndrome
         for (int unsigned i = 0; i < OUTER_N; i++)
         block[block_index(cw, i)] ^= 8'($urandom_range(1));
@@ -218,6 +271,24 @@ module bfec_outer_tb;
       end
       item.cycle = 0;
       block_items[cw] = item;
+      block_lengths[cw] = length;
+
+      // The case file and the model must agree that a long locator is uncorrectable.
+      if (test_case == "long-locator" && cw % 2 == 0) begin
+        checks++;
+        if (!item.expected.fail) begin
+          errors++;
+          $error("the model decodes pattern %0d (%s), which galois fails", pattern,
+                 pattern_kind[pattern]);
+        end
+        if (pattern_kind[pattern] == "s1s3") begin
+          checks++;
+          if (syn[0] != 0 || syn[1] != 0 || syn[2] == 0) begin
+            errors++;
+            $error("pattern %0d does not give S1 = S3 = 0 and S5 != 0 in the model", pattern);
+          end
+        end
+      end
     end
   endtask
 
@@ -237,6 +308,20 @@ module bfec_outer_tb;
   task automatic monitor();
     item_t item;
     logic  due;
+    int unsigned length;
+    if (test_case == "long-locator" && u_dut.loc_valid === 1'b1) begin
+      checks++;
+      if (length_due.size() == 0) begin
+        errors++;
+        $error("locator at cycle %0d with no codeword due", cycle);
+      end else begin
+        length = length_due.pop_front();
+        if (u_dut.loc.deg !== 3'(length)) begin
+          errors++;
+          $error("register length %0d at cycle %0d, expected %0d", u_dut.loc.deg, cycle, length);
+        end
+      end
+    end
     due = pending.size() > 0 && pending[0].cycle + longint'(LATENCY) == cycle;
     checks++;
     if (o_res_valid !== due) begin
@@ -269,6 +354,7 @@ module bfec_outer_tb;
     i_valid = 1'b0;
     resets++;
     pending.delete();
+    length_due.delete();
     repeat (length) step();
     i_rst_n = 1'b1;
   endtask
@@ -305,6 +391,7 @@ module bfec_outer_tb;
         item = block_items[p/PAIRS_PER_CW];
         item.cycle = cycle;
         pending.push_back(item);
+        length_due.push_back(block_lengths[p/PAIRS_PER_CW]);
       end
       step();
     end
@@ -316,8 +403,14 @@ module bfec_outer_tb;
     if (!$value$plusargs("blocks=%d", blocks)) blocks = 8;
     if (!$value$plusargs("gap=%d", gap_percent)) gap_percent = 0;
     $display("bfec_outer_tb: case %s, %0d blocks, gap %0d%%", test_case, blocks, gap_percent);
-    if (!(test_case inside {"correctable", "beyond", "dense", "flow"})) begin
+    if (!(test_case inside {"correctable", "beyond", "dense", "flow", "long-locator"})) begin
       $fatal(1, "unknown case %s", test_case);
+    end
+    if (test_case == "long-locator") begin
+      if (!$value$plusargs("patterns=%s", pattern_path)) begin
+        pattern_path = "dv/tests/cases/outer_long_locator.txt";
+      end
+      read_patterns(pattern_path);
     end
 
     repeat (3) step();
@@ -341,6 +434,10 @@ module bfec_outer_tb;
     case (test_case)
       "correctable": short = outcomes[OUT_EXACT] == 0 || outcomes[OUT_FAIL] != 0;
       "beyond", "dense": short = outcomes[OUT_FAIL] == 0 || outcomes[OUT_OTHER] == 0;
+      "long-locator": begin
+        short = patterns_used < pattern_kind.size() || outcomes[OUT_FAIL] != patterns_used ||
+            outcomes[OUT_OTHER] != 0 || length_due.size() != 0;
+      end
       default: short = resets < 2;
     endcase
     if (short) begin
