@@ -454,6 +454,10 @@ Streams and absent blocks
 
 After ``i_eos``, and until the next ``i_blk_start``, the window runs passes with an absent newest block so that held blocks slide out. An absent pass starts at ``S`` when, in cycle ``S-1``, an ``i_eos`` has been seen after the last ``i_blk_start``, no ``i_blk_start`` is presented, no pass is running or waiting, one of the four newest indices holds a present block, and ``S`` is at least 256 cycles after the previous pass start. The absent index is assigned in cycle ``S-1``. Its set and the next set are invalid. A new stream's first block simply takes the next index, and its set is invalid because of ``sos``.
 
+The window relies on seeing a stream's ``i_eos`` after the stream's last ``i_blk_done`` and before the next stream's first ``i_blk_start``, or not at all. With ``n_lock`` of 0 or 1 the framer can release a new stream's first word one valid word after the loss, and its block start then reaches the handoff's outputs before the delayed end, so the handoff drops that end. A late end would mark the window idle while the new block fills, and absent passes would then take indices and slots in the middle of the new stream. ``a_eos_outside_block`` fires on an ``i_eos`` in the cycle of an ``i_blk_start`` or between a start and the done of its block.
+
+A stream without an end needs no special handling. Its held blocks leave as the next stream's blocks push them. The passes of the new stream's first blocks decode the old stream's last sets, and the new first block's own set is invalid, as in an absent pass.
+
 Events
 ~~~~~~
 

@@ -480,6 +480,21 @@ module bfec_sc_window
   assert property (@(posedge i_clk) disable iff (!rst_n) i_tile_valid |-> !stream_idle_r)
   else $error("tile outside a block");
 
+  // An end of stream that arrives after the next stream's first block start would mark the
+  // window idle while that block fills, so it must come between a done and the next start.
+  logic block_open_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) block_open_r <= 1'b0;
+    else if (slot_start) block_open_r <= 1'b1;
+    else if (pass_done) block_open_r <= 1'b0;
+  end
+
+  a_eos_outside_block :
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+      i_eos |-> !slot_start && (!block_open_r || pass_done))
+  else $error("end of stream inside a block");
+
   a_drain_slot_free :
   assert property (@(posedge i_clk) disable iff (!rst_n)
       (i_tile_valid && dr_mem_rd) |-> fill_slot_r != dr_mem_slot)
