@@ -438,6 +438,8 @@ Every unit has its own bench under ``dv/units``, and each case is a make target 
      - every decision of pass 6 from τ = 120 to 160 forced stale. At least 410 stale decodes, and the unreplayed count equal to the forced codes of the retiring set in the stripes after the six replayed ones
    * - ``test-window-streams``
      - two streams with absent passes between them and a start flag in the third block of the second. Every block drained once, in order
+   * - ``test-window-relock``
+     - three streams with no end between them, as the handoff leaves them after a relock within 16 words. Every block drained once, in order, and each stream's first block unchecked
    * - ``test-window-gaps``
      - the same stream without and with 30% input gaps. Identical event totals
    * - ``test-window-reset``

@@ -536,6 +536,8 @@ The cases that reset the window for one cycle in mid-pass and those of the revie
      - tracker forced stale for ``τ = 120 .. 160``: six stripes replayed, 97 codes unreplayed, pass of 250 cycles
    * - ``streams``
      - two streams with absent passes between them and a start flag: every block drained once, in order
+   * - ``relock``
+     - three streams with no end between them, the second starting in the last done cycle of the first and the third two cycles after the second's last done: every block drained once, in order, with ``chk_skip`` on each stream's first block
    * - ``gaps``
      - the same stream with and without 30 % input gaps: identical events and drains
    * - ``pressure``

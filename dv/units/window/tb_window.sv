@@ -1122,6 +1122,19 @@ module tb_window;
         stream(0, 5, 0, 1500);
         stream(5, 5, 0, 0);
       end
+      "relock": begin
+        // Three streams with no end between them, as after a relock that the handoff answers
+        // by dropping the old end. The second starts in the done cycle of the first, the third
+        // two cycles after the second, whose last block has input gaps.
+        nblocks = 10;
+        for (int unsigned b = 0; b < nblocks; b++) begin
+          make_block(b, b == 0 || b == 4 || b == 6, 1'b0);
+          inject_random(b, 100);
+        end
+        for (int unsigned b = 0; b < 5; b++) add_block(b);
+        add_block(5, 20);
+        stream(6, 4, 0, 0);
+      end
       "reset": begin
         // Six blocks, a reset right after the last done, then a new stream of six.
         nblocks = 12;
