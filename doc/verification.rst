@@ -440,6 +440,8 @@ Every unit has its own bench under ``dv/units``, and each case is a make target 
      - two streams with absent passes between them and a start flag in the third block of the second. Every block drained once, in order
    * - ``test-window-relock``
      - three streams with no end between them, as the handoff leaves them after a relock within 16 words. Every block drained once, in order, and each stream's first block unchecked
+   * - ``test-window-relock-sliding``
+     - an end and one absent pass, a stream of one block that starts during that pass, and a third stream in its done cycle with no end between them. Every block drained once, in order
    * - ``test-window-gaps``
      - the same stream without and with 30% input gaps. Identical event totals
    * - ``test-window-reset``

@@ -538,6 +538,8 @@ The cases that reset the window for one cycle in mid-pass and those of the revie
      - two streams with absent passes between them and a start flag: every block drained once, in order
    * - ``relock``
      - three streams with no end between them, the second starting in the last done cycle of the first and the third two cycles after the second's last done: every block drained once, in order, with ``chk_skip`` on each stream's first block
+   * - ``relock-sliding``
+     - an end and one absent pass, a one-block stream starting during that pass, and a third stream in its done cycle with no end between them: every block drained once, in order
    * - ``gaps``
      - the same stream with and without 30 % input gaps: identical events and drains
    * - ``pressure``

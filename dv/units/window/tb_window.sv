@@ -1135,6 +1135,19 @@ module tb_window;
         add_block(5, 20);
         stream(6, 4, 0, 0);
       end
+      "relock-sliding": begin
+        // A stream's end and one absent pass, a stream of one block that starts during that
+        // pass, and a third stream in the done cycle of that block with no end between them.
+        // Both sets of a one-block stream are invalid, so its block carries no errors.
+        nblocks = 10;
+        for (int unsigned b = 0; b < nblocks; b++) begin
+          make_block(b, b == 0 || b == 5 || b == 6, 1'b0);
+          if (b != 5) inject_random(b, 100);
+        end
+        stream(0, 5, 0, 400);
+        add_block(5);
+        stream(6, 4, 0, 0);
+      end
       "reset": begin
         // Six blocks, a reset right after the last done, then a new stream of six.
         nblocks = 12;

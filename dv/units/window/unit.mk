@@ -3,7 +3,7 @@ WINDOW_BUILD := $(BUILD)/window
 WINDOW_TB_SO := $(WINDOW_BUILD)/libtb_window.so
 WINDOW_FILES := -f $(MACRO_F) -f rtl/common.f -f rtl/bch/bch.f -f rtl/window/window.f \
   dv/formal/window/commit_sva.sv dv/units/window/tb_window.sv
-WINDOW_CASES := clean correct fullrate stall veto burst shared staged queuefull tiles storm streams relock gaps reset pressure \
+WINDOW_CASES := clean correct fullrate stall veto burst shared staged queuefull tiles storm streams relock relock-sliding gaps reset pressure \
   reset-midpass reset-commit reset-newblock stale-edges refuse-empty refuse-leader refuse-five \
   pressure-random
 
@@ -46,6 +46,7 @@ $(eval $(call window_test,refuse-leader,21))
 $(eval $(call window_test,pressure-random,22))
 $(eval $(call window_test,refuse-five,23))
 $(eval $(call window_test,relock,24))
+$(eval $(call window_test,relock-sliding,25))
 
 # The proof harness of the delta queue, run in the simulator with random deltas.
 DQ_PROPS_FILES := rtl/common/bfec_pkg.sv rtl/common/bfec_gf_pkg.sv rtl/window/bfec_sc_win_pkg.sv \
