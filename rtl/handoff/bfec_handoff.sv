@@ -193,9 +193,12 @@ module bfec_handoff
   // BLOCK MARKERS
   // Every copy of a strobe is its own flop and drives one load group in the window, so the
   // copies must not be merged.
+  logic block_opens;
   logic release_last_r;
   (* keep *) logic [BLK_START_COPIES-1:0] blk_start_r;
   (* keep *) logic [BLK_DONE_COPIES-1:0] blk_done_r;
+
+  assign block_opens = rls_valid_r && rls_tag_r.sof;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -204,10 +207,10 @@ module bfec_handoff
       release_last_r <= 1'b0;
       blk_done_r     <= '0;
     end else begin
-      blk_start_r    <= {BLK_START_COPIES{rls_valid_r && rls_tag_r.sof}};
+      blk_start_r    <= {BLK_START_COPIES{block_opens}};
       release_last_r <= rls_valid_r && rls_last;
       blk_done_r     <= {BLK_DONE_COPIES{release_last_r}};
-      if (rls_valid_r && rls_tag_r.sof) begin
+      if (block_opens) begin
         o_blk_info.sos <= rls_tag_r.sos;
         o_blk_info.start_flag <= start_flag_set(rls_hard_r[0][HDR_START_LSB+:START_W]);
       end
@@ -218,10 +221,14 @@ module bfec_handoff
   assign o_blk_done  = blk_done_r;
 
   // END OF STREAM
+  // A block start clears the line, so that an end still on its way never reaches the window
+  // after the next stream's first block. The clear comes from the strobe's next state, because
+  // an end due in the strobe's own cycle would otherwise leave with it.
   logic [EOS_DELAY-1:0] eos_pipe_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) eos_pipe_r <= '0;
+    else if (block_opens) eos_pipe_r <= '0;
     else eos_pipe_r <= {eos_pipe_r[EOS_DELAY-2:0], i_eos};
   end
 
@@ -288,6 +295,14 @@ module bfec_handoff
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  logic block_open_r;  // from o_blk_start to the cycle of its o_blk_done
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) block_open_r <= 1'b0;
+    else if (blk_start_r[0]) block_open_r <= 1'b1;
+    else if (blk_done_r[0]) block_open_r <= 1'b0;
+  end
+
   a_strobe_copies :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (blk_start_r == '0 || blk_start_r == '1) && (blk_done_r == '0 || blk_done_r == '1))
@@ -317,6 +332,18 @@ module bfec_handoff
   a_stream_closes_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && stream_first_in |-> !held_r)
   else $error("a stream starts before the previous one ended");
+
+  a_eos_outside_block :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_eos |-> !block_open_r)
+  else $error("end of stream inside a block");
+
+  a_eos_apart_from_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_eos |-> !blk_start_r[0])
+  else $error("end of stream with a block start");
+
+  a_eos_after_transfer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_eos |-> !o_csyn_valid)
+  else $error("end of stream during a column transfer");
 
   a_stream_closes_on_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

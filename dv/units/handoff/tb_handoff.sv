@@ -141,6 +141,8 @@ module tb_handoff;
   int n_done = 0;
   int n_groups = 0;
   int n_eos = 0;
+  int n_eos_dropped = 0;
+  int drops_predicted = -1;  // set by a case that counts its own stream switches
   int n_corr_words = 0;
   int n_flags_set = 0;
   int n_flags_clear = 0;
@@ -499,12 +501,21 @@ module tb_handoff;
   int last_done_cycle = -1;
   ho_block open_block;
 
+  // A block start drops every end of stream that would leave in its cycle or later.
+  function automatic void drop_ends_from(int first);
+    int keys[$];
+    foreach (exp_eos[k]) if (k >= first) keys.push_back(k);
+    foreach (keys[i]) exp_eos.delete(keys[i]);
+    n_eos_dropped += keys.size();
+  endfunction
+
   function automatic void schedule_release(word_info_t info, int now);
     int t;
     t = info.word;
     if (t == 0) begin
       if (exp_start.exists(now + LAT_START)) fail("two block starts in one cycle");
       exp_start[now+LAT_START] = info.serial;
+      drop_ends_from(now + LAT_START);
     end
     exp_rsyn[now+LAT_RSYN] = '{serial: info.serial, word: t};
     if (t % (TILE / ROWS_PER_CYCLE) == TILE / ROWS_PER_CYCLE - 1) begin
@@ -922,6 +933,65 @@ module tb_handoff;
     idle(1);
   endtask
 
+  // One stream of a single frame that starts distance cycles after the eos that closes the
+  // stream before it. Word 1 follows word 0 after hold idle cycles, and a one-cycle reset
+  // comes reset_at cycles after the eos, or never for 0. The driver predicts from the timing
+  // table on its own whether the old end is dropped.
+  task automatic relock_stream(int distance, int hold, int reset_at);
+    ho_stream s;
+    int words;
+    drive_eos();
+    idle(distance - 1);
+    s = new_stream(cfg_base, 1, 0);
+    mark_bursts(s);
+    words = (reset_at > 0) ? dec_lat + reset_at - distance : FRAME_CYCLES;
+    if ((reset_at == 0 || distance + hold + 1 < reset_at) &&
+        distance + hold + 1 + LAT_START <= LAT_EOS)
+      drops_predicted++;
+    for (int t = 0; t < words && t < FRAME_CYCLES; t++) begin
+      drive_word(s, 0, t);
+      if (t == 0) idle(hold);
+    end
+    if (reset_at > 0) begin
+      @(negedge clk);
+      rst_n = 1'b0;
+      st_valid = 1'b0;
+      st_eos = 1'b0;
+      llr_valid = 1'b0;
+      @(negedge clk);
+      rst_n = 1'b1;
+      s = new_stream(cfg_base, 1, 0);
+      mark_bursts(s);
+      for (int t = 0; t < FRAME_CYCLES; t++) drive_word(s, 0, t);
+    end
+  endtask
+
+  // Relocks 1 to 20 cycles after eos: at full rate, with word 1 of the new stream at E+17 and
+  // at E+18, and with a receive reset near the switch. Every stream is a single frame.
+  task automatic case_relock();
+    ho_stream s;
+    dec_lat = 25;
+    drops_predicted = 0;
+    s = new_stream(cfg_base, 1, 0);
+    mark_bursts(s);
+    @(negedge clk);
+    cfg = cfg_base;
+    idle(1);
+    for (int t = 0; t < FRAME_CYCLES; t++) drive_word(s, 0, t);
+    for (int distance = 1; distance <= 20; distance++) relock_stream(distance, 0, 0);
+    for (int distance = 1; distance <= 16; distance++) relock_stream(distance, 16 - distance, 0);
+    for (int distance = 1; distance <= 17; distance++) relock_stream(distance, 17 - distance, 0);
+    for (int distance = 1; distance <= 20; distance++)
+      relock_stream(distance, $urandom_range(6, 0), 0);
+    relock_stream(1, 0, 2);
+    relock_stream(1, 0, 10);
+    relock_stream(1, 0, 19);
+    relock_stream(17, 0, 19);
+    relock_stream(17, 0, 20);
+    drive_eos();
+    idle(dec_lat + 1);
+  endtask
+
   initial begin
     rst_n = 1'b0;
     st_valid = 1'b0;
@@ -931,6 +1001,7 @@ module tb_handoff;
     llr_valid = 1'b0;
     llr = '0;
     cfg = RX_CFG_DEF;
+    cfg_base = make_cfg(REL_THRESH_DEF, N_BURST_DEF);
     if (!$value$plusargs("CASE=%s", case_name)) case_name = "full";
     idle(4);
     @(negedge clk);
@@ -942,6 +1013,7 @@ module tb_handoff;
       "burst": case_burst();
       "start": case_start();
       "reset": case_reset();
+      "relock": case_relock();
       default: $fatal(1, "unknown case %s", case_name);
     endcase
     idle(LAT_EOS + dec_lat + 8);
@@ -960,7 +1032,12 @@ module tb_handoff;
              case_name, checks, n_start, n_rows, n_tiles, n_done);
     $display("  %0d column groups, %0d eos, %0d correction counts, flags set %0d clear %0d,",
              n_groups, n_eos, n_corr_words, n_flags_set, n_flags_clear);
-    $display("  codewords in bursts %0d, others %0d", n_burst_cw, n_reliable_cw);
+    $display("  codewords in bursts %0d, others %0d, ends dropped %0d", n_burst_cw, n_reliable_cw,
+             n_eos_dropped);
+    if (drops_predicted >= 0 && n_eos_dropped != drops_predicted)
+      fail($sformatf("%0d ends dropped, the driver predicts %0d", n_eos_dropped, drops_predicted));
+    if (drops_predicted == 0 || (drops_predicted > 0 && n_eos == 0))
+      fail("relock case without both a dropped and a delivered end");
     if (errors != 0) $fatal(1, "%0d errors", errors);
     if (checks == 0 || n_start == 0 || n_rows == 0 || n_tiles == 0 || n_groups == 0 || n_eos == 0)
       $fatal(1, "nothing checked");

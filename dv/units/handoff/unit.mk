@@ -1,6 +1,6 @@
 # HANDOFF UNIT BENCH
 HANDOFF_FILES := -f $(MACRO_F) -f rtl/common.f -f rtl/handoff/handoff.f dv/units/handoff/tb_handoff.sv
-HANDOFF_CASES := full gaps burst start reset
+HANDOFF_CASES := full gaps burst start reset relock
 
 # $(call handoff_run,CASE,SEED,EXTRA)
 handoff_run = $(RUN) handoff-$(1) $(call sim_run,tb_handoff,$(2),$(HANDOFF_FILES) \
@@ -22,5 +22,8 @@ test-handoff-start: $(MODEL_SO)
 
 test-handoff-reset: $(MODEL_SO)
 	@$(call handoff_run,reset,5,$(call sim_random_state,5,bfec_handoff))
+
+test-handoff-relock: $(MODEL_SO)
+	@$(call handoff_run,relock,6)
 
 TEST_TARGETS += $(addprefix test-handoff-,$(HANDOFF_CASES))
