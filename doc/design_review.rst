@@ -372,3 +372,78 @@ The look-ahead that hands the commit stages the queue count a cycle early was re
      - spec
      - No change. The commit stages' constraints already give every input a minimum delay of 120 ps, below the earliest clock insertion of the queues, so hold is checked against an early change.
      - ``make pnr-bfec_sc_win_commit`` (hold at BC)
+
+End of stream at a relock
+-------------------------
+
+The change that drops an end of stream still in the handoff's delay line when a new block start is presented was reviewed from the requirements and the changed handoff plan alone, before its RTL was written. The reviewer worked relocks at every distance from 1 to 20 words, gaps around the switch, resets, quick successive switches and a loss while absent passes run. The findings of E3 and E5 were met in the note and the RTL. E8, E9 and E11 needed no change, for the reasons given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Case worked
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - E1
+     - The old stream's last word is released by ``i_eos``, so its ``o_blk_done`` is at ``E+3``, its column groups run from ``E+3`` to ``E+18`` and ``o_eos`` is at ``E+19``. A new first word at ``A`` starts its block at ``A+3`` at full rate, before that ``o_eos`` up to ``A = E+15`` and in its cycle at ``A = E+16``.
+     - none
+     - The figures hold. The review took a present block's pass to start at its done, while the window starts it two cycles later (window note), so the first absent pass after an end comes two cycles later than the review's figure.
+     - ``test-handoff-relock`` (every distance from 1 to 20 cycles at full rate)
+   * - E2
+     - A relock 1 to 15 words after ``i_eos`` at full rate, with ``n_lock`` of 0 or 1. The strobe loads with the end still in the line, which is cleared. The old block's column groups overlap the new block's first rows, as at a frame boundary.
+     - none
+     - The case holds.
+     - ``test-handoff-relock``. The top-level sweep that compares every frame with the model belongs to the top-level bench and was not run with this change.
+   * - E3
+     - A relock 16 words after ``i_eos`` puts the start at ``E+19``, the cycle of ``o_eos``. If the clear were taken from the registered strobe, the end would leave together with the start and the window could take it as an end after the start.
+     - spec
+     - The line is cleared by the term that loads the strobe (``block_opens``), so a start at ``E+19`` drops the end due in that cycle. The note gives the rule in cycles of ``o_blk_start``. A copy of the RTL that clears from the registered strobe fails ``a_eos_apart_from_start`` and the bench at every such boundary.
+     - ``test-handoff-relock`` (distance 16 at full rate, and word 1 at ``E+17`` after every distance from 1 to 16), ``a_eos_apart_from_start``
+   * - E4
+     - A relock 17 to 20 words after ``i_eos`` at full rate. ``o_eos`` leaves at ``E+19`` and the start from ``E+20`` to ``E+23``, so neither new assertion fires.
+     - none
+     - The case holds.
+     - ``test-handoff-relock``
+   * - E5
+     - With gaps the drop depends on the arrival of the new stream's word 1, not word 0. Word 1 at ``E+17`` drops the end, and at ``E+18`` the end leaves before the start. The plan's distances in words hold only at full rate.
+     - spec
+     - The note states the rule in cycles, as an ``o_blk_start`` from ``E+1`` to ``E+19``, which comes two cycles after word 1 arrives. The spacing of absent passes is given in cycles in the window note.
+     - ``test-handoff-relock`` (word 1 at ``E+17`` and at ``E+18`` after every distance, random idle cycles after word 0). A relock at 87.4% duty near the first absent pass is a window case and was not run here.
+   * - E6
+     - Two switches in quick succession with single-frame streams. Both ends are dropped, and two ends never share the 19-stage line because they are at least 257 cycles apart.
+     - none
+     - The case holds.
+     - ``test-handoff-relock`` (every stream a single frame, each started 1 to 20 cycles after the end of the one before). That each frame leaves the window once is checked only at the top level.
+   * - E7
+     - A loss while an older stream slides out with absent passes, followed by a single-frame stream and a relock one word after its end. The window's end flag stays clear from the first start on, so no absent pass falls inside either stream.
+     - none
+     - The case holds. It concerns the window's end flag, which this change does not touch.
+     - No test aims at it.
+   * - E8
+     - An absent pass and a new block start in the same cycle, for example a relock 256 words after ``i_eos`` at full rate. The plan does not say which index each takes, and both could claim the same one.
+     - minor
+     - No change. The window assigns the absent index in the cycle before the absent pass starts, and only in a cycle without ``i_blk_start`` (window note, Streams and absent blocks). A block start in the next cycle takes the index after the absent one.
+     - No test places a start in the cycle after an absent index is assigned. This is a window case and was not run here.
+   * - E9
+     - ``rx_en`` cleared inside the new stream's first frame, after its start has dropped the old end. If no end followed, the old frames would wait in the window for a later stream, and an end forced in mid-frame would trip the new assertion.
+     - serious
+     - No change. The interface specification defines clearing ``rx_en`` as a receive-path reset, which discards every frame in progress. The top level applies it to the framer, the decoder, the handoff and the window together, so no end is needed and none comes in mid-frame.
+     - ``test-handoff-relock`` (a one-cycle reset 10 and 19 cycles after ``i_eos``, inside the new stream's first block). The top-level ``rx_en`` cases were not run with this change.
+   * - E10
+     - A receive reset 2, 10 or 19 cycles after ``i_eos``, followed by a relock. The line is empty after the reset, and the first start after it clears an empty line.
+     - none
+     - The case holds.
+     - ``test-handoff-relock`` (resets 2, 10, 19 and 20 cycles after ``i_eos``, each followed by a new stream), ``test-handoff-reset``
+   * - E11
+     - When its end is dropped, the old stream's last row syndromes, done and column groups still come, because they are timed from the release at ``E`` and not from the line. Its blocks leave the window one per new block. The review could not tell whether the window uses ``i_eos`` for anything but the absent passes.
+     - spec
+     - No change. The window reads ``i_eos`` only for its end flag, which starts the absent passes (window note, Streams and absent blocks), and the handoff's end goes to the window alone.
+     - ``test-handoff-relock`` (every output of the old stream's last block in its own cycle after each dropped end)
+   * - E12
+     - A normal stream end. ``o_eos`` at ``E+19`` comes after the last block's done at ``E+3`` and before any start, so no new assertion fires.
+     - none
+     - The case holds.
+     - ``a_eos_outside_block``, ``a_eos_apart_from_start`` and ``a_eos_after_transfer`` in every handoff case

@@ -129,7 +129,7 @@ Let ``N`` be the cycle in which a release is seen on the inputs, ``E`` the cycle
      - ``N+3`` to ``N+18``
    * - ``o_eos``
      - ``i_eos``
-     - ``E+19``
+     - ``E+19``, unless dropped (below)
    * - ``o_ev_inner_corr``
      - every word
      - ``A+4``
@@ -141,7 +141,7 @@ The window can rely on the following order.
 - ``o_blk_start`` comes at least one cycle before the block's first row syndromes and at least seven cycles before its first tile write.
 - ``o_blk_done`` is asserted in the same cycle as the block's last row-syndrome pair and its last reliability-plane write. At full rate the next block's ``o_blk_start`` falls in that same cycle. A done always belongs to the older block, so a window that applies the start after the done sees the right order.
 - The column transfer begins in the cycle of ``o_blk_done`` and runs for 16 consecutive cycles. At full rate it overlaps the next block's start, its first 15 row-syndrome pairs and both planes of its tile row 0. The next block uses the other accumulator.
-- ``o_eos`` comes one cycle after the last column group. A new stream whose first word arrived within 19 cycles of ``i_eos`` would have its ``o_blk_start`` before that ``o_eos``. The framer cannot relock that quickly, and the handoff handles it anyway.
+- ``o_eos`` comes one cycle after the last column group. An ``o_blk_start`` in any cycle from ``E+1`` to ``E+19`` drops it, so the window never sees a stream's end after the next stream's start. The framer can release a new stream's first word one cycle after ``i_eos`` (``n_lock`` of 0 or 1). The old stream's blocks then leave the window as the new stream's blocks push them.
 
 Burst rule
 ^^^^^^^^^^
@@ -276,9 +276,12 @@ The bench ``dv/units/handoff/tb_handoff.sv`` drives the decoder's input word and
    * - ``test-handoff-reset``
      - random start state, a reset in mid-frame with words in flight in the decoder, and a new stream whose input word comes in the first cycle after reset
      - 113,047
+   * - ``test-handoff-relock``
+     - decoder latency 25, streams of one frame that start 1 to 20 cycles after ``i_eos``, at full rate, with word 1 of the new stream at ``E+17`` and at ``E+18``, with random idle cycles after word 0, and with a one-cycle reset 2, 10, 19 or 20 cycles after ``i_eos``. The driver counts the ends that the rule drops, and the monitor must agree
+     - 2,724,557
 
 The model's ``test-model-burst`` checks the rule itself: every burst of 10 to 600 saturated wrong-sign LLRs at every start position within a codeword, on a clean channel and on AWGN at pre-FEC BER 1e-2, marks every codeword it touches, and the share of codewords marked by AWGN alone is 0.10% at 5e-3 and 0.15% at 1e-2.
 
-All five pass in the simulator, each in under half a minute on a loaded machine. Faults planted by hand in the burst rule (the join across the word boundary, the stream-start and stream-end edges, the start-run test of a join, the end-run position, the count level) were each caught by ``test-handoff-burst``, and faults in the new tile output register by ``test-handoff-full``. Before the release stage was added, faults in the threshold test, the start-field position, both syndrome constants, the skew direction, the staging rows, the done timing, the accumulator overwrite and the end-of-stream delay were each caught by at least one case. The bench also builds and passes under Verilator, where ``make coverage-handoff`` finds every line and branch of the six handoff files hit, by Verilator's coarse points.
+All six pass in the simulator, each in under half a minute on a loaded machine. Faults planted by hand in the burst rule (the join across the word boundary, the stream-start and stream-end edges, the start-run test of a join, the end-run position, the count level) were each caught by ``test-handoff-burst``, and faults in the new tile output register by ``test-handoff-full``. ``test-handoff-relock`` fails on the handoff without the clear of the end-of-stream line and on one that clears it from the registered strobe. Before the release stage was added, faults in the threshold test, the start-field position, both syndrome constants, the skew direction, the staging rows, the done timing, the accumulator overwrite and the end-of-stream delay were each caught by at least one case. The bench also builds and passes under Verilator, where ``make coverage-handoff`` finds every line and branch of the six handoff files hit, by Verilator's coarse points.
 
-Not covered here: a gate-level run and a placed and routed timing check. The top-level cases with bursts (``burst-rows``, ``circulant-bursts``, ``first-codeword-burst``, ``row-burst``, ``start-field-burst``) and ``full-rate``, ``awgn-1e2``, ``noise-free``, ``slip``, ``los-relock``, ``outer-burst`` and ``apb-access`` were run with this handoff, and ``circulant-burst`` fails as listed in the known failures.
+Not covered here: a gate-level run and a placed and routed timing check. The top-level cases ``los-relock``, ``noise-free`` and ``full-rate`` were run with this handoff and pass. The cases with bursts (``burst-rows``, ``circulant-bursts``, ``first-codeword-burst``, ``row-burst``, ``start-field-burst``), ``awgn-1e2``, ``slip``, ``outer-burst`` and ``apb-access`` were last run on the handoff before the end-of-stream clear, and ``circulant-burst`` fails as listed in the known failures.
