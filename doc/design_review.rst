@@ -421,7 +421,7 @@ The change that drops an end of stream still in the handoff's delay line when a 
      - A loss while an older stream slides out with absent passes, followed by a single-frame stream and a relock one word after its end. The window's end flag stays clear from the first start on, so no absent pass falls inside either stream.
      - none
      - The case holds. It concerns the window's end flag, which this change does not touch.
-     - No test aims at it.
+     - ``test-window-relock-sliding`` (an end with one absent pass, a one-block stream that starts during that pass, and a third stream with no end before it)
    * - E8
      - An absent pass and a new block start in the same cycle, for example a relock 256 words after ``i_eos`` at full rate. The plan does not say which index each takes, and both could claim the same one.
      - minor

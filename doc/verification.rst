@@ -407,6 +407,8 @@ Every unit has its own bench under ``dv/units``, and each case is a make target 
      - stream-start fields with 0 to 4 mismatches and inverted runs over a zero field
    * - ``test-handoff-reset``
      - a reset in mid-frame with words in flight, a new stream in the first cycle after it, random initial state
+   * - ``test-handoff-relock``
+     - single-frame streams that start 1 to 20 cycles after the end of the one before, at full rate, with word 1 at ``E+17`` and ``E+18``, with random idle cycles, and with a reset 2 to 20 cycles after the end: an end is dropped exactly when a block start comes first
 
 .. list-table:: Staircase window (``dv/units/window``), cases not listed under `Window cases`_
    :header-rows: 1
