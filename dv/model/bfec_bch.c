@@ -103,11 +103,9 @@ __attribute__((constructor)) void bfec_tables_init(void)
 
 /* BOUNDED-DISTANCE SOLVER */
 
-/* Berlekamp-Massey on S[1..2t], then a root search over the n kept positions.
-   Position p is the coefficient of x^(n-1-p). Returns the count or -1. */
-static int bch_solve(const field_t *f, const unsigned *syn, int t, int n, int *pos)
+/* Berlekamp-Massey on S[1..2t]: the locator into lambda[0..2t], and the register length. */
+static int bch_locator(const field_t *f, const unsigned *syn, int t, unsigned *lambda)
 {
-    unsigned lambda[9] = {1};
     unsigned prev[9] = {1};
     unsigned temp[9];
     int length = 0;
@@ -135,6 +133,15 @@ static int bch_solve(const field_t *f, const unsigned *syn, int t, int n, int *p
             shift++;
         }
     }
+    return length;
+}
+
+/* Locator, then a root search over the n kept positions.
+   Position p is the coefficient of x^(n-1-p). Returns the count or -1. */
+static int bch_solve(const field_t *f, const unsigned *syn, int t, int n, int *pos)
+{
+    unsigned lambda[9] = {1};
+    int length = bch_locator(f, syn, t, lambda);
 
     int degree = 0;
     for (int i = 1; i <= 2 * t; i++)
@@ -262,6 +269,22 @@ void bfec_outer_syndromes(const unsigned char *bits, int *syn)
         syn[j] = (int)s[j];
 }
 
+static void outer_power_sums(const int *syn, unsigned *s)
+{
+    for (int j = 0; j < 4; j++)
+        s[2 * j + 1] = (unsigned)syn[j] & 0x3fff;
+    for (int j = 2; j <= 8; j += 2)
+        s[j] = fmul(&field14, s[j / 2], s[j / 2]);
+}
+
+int bfec_outer_length(const int *syn)
+{
+    unsigned s[9];
+    unsigned lambda[9] = {1};
+    outer_power_sums(syn, s);
+    return bch_locator(&field14, s, 4, lambda);
+}
+
 int bfec_outer_decode(const int *syn, int *pos)
 {
     unsigned s[9];
@@ -269,10 +292,7 @@ int bfec_outer_decode(const int *syn, int *pos)
 
     if (!syn[0] && !syn[1] && !syn[2] && !syn[3])
         return 0;
-    for (int j = 0; j < 4; j++)
-        s[2 * j + 1] = (unsigned)syn[j] & 0x3fff;
-    for (int j = 2; j <= 8; j += 2)
-        s[j] = fmul(&field14, s[j / 2], s[j / 2]);
+    outer_power_sums(syn, s);
 
     int count = bch_solve(&field14, s, 4, BFEC_OUTER_N, found);
     if (count <= 0)

@@ -36,6 +36,9 @@ void bfec_sc_encode(const unsigned char *prev /*[262144]*/, unsigned char *block
 /* OUTER CODE */
 void bfec_outer_syndromes(const unsigned char *bits /*[15328]*/, int *syn /*[4]: S1,S3,S5,S7*/);
 int bfec_outer_decode(const int *syn /*[4]*/, int *pos /*[4]*/);
+/* Register length, 0 to 7, that Berlekamp-Massey reaches on the syndromes. A word with a length
+   above 4 fails. */
+int bfec_outer_length(const int *syn /*[4]*/);
 
 /* TRANSMITTER */
 void bfec_tx_reset(void);
@@ -94,7 +97,8 @@ enum {
     BFEC_CNT_CONSISTENCY_FAIL = 20,
     BFEC_CNT_UNCORRECTABLE = 21,    /* frames out with tuser set */
     BFEC_CNT_FRAMES_OUT = 22,
-    BFEC_RX_COUNTERS = 23
+    BFEC_CNT_OUTER_LONG = 23,       /* outer codewords whose register length exceeds four */
+    BFEC_RX_COUNTERS = 24
 };
 
 /* Empties the receiver and restores the configuration defaults. */

@@ -394,6 +394,7 @@ static void rx_drain(void *ctx, const unsigned char *bits, const uint64_t *syn, 
         res->outer_count[m] = count;
         if (count < 0) {
             res->outer_fail |= 1u << m;
+            rx->count[BFEC_CNT_OUTER_LONG] += bfec_outer_length(s) > 4;
             continue;
         }
         if (count > 2)
