@@ -685,6 +685,32 @@ module bfec_tb;
     end_pass();
   endtask
 
+  // AWGN on some frames only. Every receive counter must equal the model's, and the frames out
+  // and flagged must equal the model's frames paired with them and those of them it flags.
+  task automatic test_noisy_frames(tb_cfg first);
+    logic [31:0] counts[CNT_COUNT];
+    start_pass(first);
+    board.model.show = 1;
+    $display("%s: AWGN at pre-FEC BER %g on frames %0d to %0d, the others noise-free", cfg.name,
+             cfg.pre_ber, cfg.awgn_first, cfg.awgn_last);
+    run_to_end();
+    model_counters(counts);
+    $display("%s: counters %p, %0d outer codewords with a register length above four", cfg.name,
+             counts, bfec_rx_counter(MODEL_OUTER_LONG));
+    end_pass();
+
+    // the model pairs its last frames when the pass closes
+    expect_counter(counts, REG_CNT_FRAME_UNCORR, board.model.flagged, "the model's frames");
+    expect_counter(counts, REG_CNT_FRAME_OUT, board.model.compared, "the model's frames");
+    check(board.model.compared >= cfg.frames - source.lock_frame, $sformatf(
+          "%s: %0d frames compared with the model", cfg.name, board.model.compared));
+    check(board.model.flagged > 0, $sformatf(
+          "%s: the model flags no frame, so the noise stayed within the codes' reach", cfg.name));
+    check(bfec_rx_counter(MODEL_OUTER_LONG) > 0, $sformatf(
+          "%s: no outer codeword took the solver's register length above four", cfg.name));
+    check(counts[0] > 0, $sformatf("%s: the run made no inner correction", cfg.name));
+  endtask
+
   // Noise-free runs with recoverable impairments. Every counter must equal the model's, each
   // impairment must have reached the input, and the run must have made some correction.
   task automatic test_impairment_counters(tb_cfg first);
@@ -1416,6 +1442,7 @@ module bfec_tb;
       "gaps-one-cycle", "gaps-edges", "gaps-edges-split": test_garbage_gaps(first);
       "ber-step": test_ber_step(first);
       "erasure-places", "listed-errors": test_impairment_counters(first);
+      "awgn-5e2-frames": test_noisy_frames(first);
       "tx-reset": test_tx_reset(first);
       "x-start": begin
         known_check = 1;

@@ -327,6 +327,7 @@ package bfec_tb_pkg;
   localparam int MODEL_CONSISTENCY_FAIL = 20;
   localparam int MODEL_UNCORRECTABLE = 21;
   localparam int MODEL_FRAMES_OUT = 22;
+  localparam int MODEL_OUTER_LONG = 23;
   localparam int MODEL_FRAMES_IN = 5;
 
   // RANDOM NUMBERS
@@ -488,6 +489,8 @@ package bfec_tb_pkg;
     ready_e ready;
     int unsigned ready_permille;
     real pre_ber;  // 0: noise-free
+    int unsigned awgn_first;  // AWGN on frames awgn_first to awgn_last, the others noise-free
+    int unsigned awgn_last;
     payload_e payload;
     int unsigned mfc_first;
     int unsigned status;
@@ -522,6 +525,8 @@ package bfec_tb_pkg;
       ready = READY_ALWAYS;
       ready_permille = 1000;
       pre_ber = 0.0;
+      awgn_first = 0;
+      awgn_last = '1;
       payload = PAY_RANDOM;
       mfc_first = 0;
       status = 'h5a;
@@ -551,6 +556,15 @@ package bfec_tb_pkg;
       tb_impairment imp;
       imp = new(kind, longint'(frame) * FRAME_LLRS + pos, count, recoverable, label);
       imps.push_back(imp);
+    endfunction
+
+    function bit awgn_on(int unsigned index);
+      return pre_ber > 0.0 && index >= awgn_first && index <= awgn_last;
+    endfunction
+
+    // Some frames noisy and some noise-free.
+    function bit awgn_partial();
+      return pre_ber > 0.0 && (awgn_first > 0 || awgn_last != '1);
     endfunction
 
     function int unsigned packet_beats(int unsigned index);
@@ -708,10 +722,13 @@ package bfec_tb_pkg;
       end
 
       // A frame next to one that cannot be recovered may be flagged. So may the first frame
-      // of a stream on a noisy channel, whose rows no component code has decoded.
+      // of a stream on a noisy channel, whose rows no component code has decoded. Where the
+      // noise covers only some frames, those and their neighbours may be flagged.
+      for (int unsigned f = 0; f < limit; f++)
+      if (cfg.awgn_partial() && cfg.awgn_on(f)) hard[f] = 1;
       for (int unsigned f = 0; f < limit; f++)
       flag_ok[f] = cfg.flags_allowed || hard[f] || (f > 0 && hard[f-1]) ||
-          (f + 1 < limit && hard[f+1]) || (first_of_stream[f] && cfg.pre_ber > 0.0);
+          (f + 1 < limit && hard[f+1]) || (first_of_stream[f] && cfg.awgn_on(f));
     endfunction
 
     // Polarity changes between the alignment words of consecutive locked frames, each of
@@ -894,7 +911,7 @@ package bfec_tb_pkg;
     endfunction
 
     function void channel(tb_frame frame);
-      if (cfg.pre_ber > 0.0) begin
+      if (cfg.awgn_on(frame.index)) begin
         model_awgn(32'(cfg.seed * 7919 + longint'(frame.index)));
       end else begin
         foreach (llr[p]) llr[p] = (line[p] != 0) ? byte'(-LLR_CLEAN) : byte'(LLR_CLEAN);
@@ -1554,11 +1571,15 @@ package bfec_tb_pkg;
     tb_out_frame expected[$];
     int unsigned word_llr[LLR_INTS];
     int unsigned compared;
+    int unsigned flagged;  // compared frames that the model flags
+    bit show;  // print every pair
     int unsigned errors;
     longint unsigned checks;
 
     function new();
       compared = 0;
+      flagged  = 0;
+      show     = 0;
       errors   = 0;
       checks   = 0;
       bfec_rx_reset();
@@ -1606,6 +1627,10 @@ package bfec_tb_pkg;
         theirs = expected.pop_front();
         compared++;
         checks++;
+        if (theirs.user) flagged++;
+        if (show)
+          $display("model: pair %0d, design counter %0d tuser %0b, model counter %0d tuser %0b",
+                   compared, mine.mfc, mine.user, theirs.mfc, theirs.user);
         if (mine.user != theirs.user)
           fail($sformatf(
                "frame with counter %0d: tuser %0b, the model gives %0b",

@@ -58,6 +58,18 @@ package bfec_tb_tests_pkg;
         cfg.pre_ber = 1.0e-2;
         cfg.flags_allowed = 1;
       end
+      "awgn-5e2-frames": begin
+        // Pre-FEC BER 5e-2 on frames 4 to 8 only, far past what the code corrects, so the outer
+        // decoder meets codewords with more than four errors between noise-free frames. The
+        // seed is one whose noise takes the solver's register length above four, which only
+        // about one uncorrectable codeword in 16,000 does.
+        cfg.seed = 1281;
+        cfg.frames = 14;
+        cfg.pre_ber = 5.0e-2;
+        cfg.awgn_first = 4;
+        cfg.awgn_last = 8;
+        cfg.quiet = 1500;
+      end
       "gaps-random": begin
         cfg.seed = 105;
         cfg.frames = 10;
