@@ -25,8 +25,8 @@ The functions are declared in ``dv/model/bfec_model.h``. Bit arrays hold one bit
      - one inner codeword in line order; posteriors, channel hard decisions and unsatisfied count, bit-exact with the specified arithmetic
    * - ``bfec_sc_syndrome``, ``bfec_sc_decode``, ``bfec_sc_encode``
      - component code syndrome ``{S5, S3, S1}``, error positions ascending or -1, row parity of a whole block
-   * - ``bfec_outer_syndromes``, ``bfec_outer_decode``
-     - ``S1``, ``S3``, ``S5``, ``S7`` of one outer codeword, error positions ascending or -1
+   * - ``bfec_outer_syndromes``, ``bfec_outer_decode``, ``bfec_outer_length``
+     - ``S1``, ``S3``, ``S5``, ``S7`` of one outer codeword, error positions ascending or -1, and the register length (0 to 7) that Berlekamp-Massey reaches on the syndromes
    * - ``bfec_tx_reset``, ``bfec_tx_frame``
      - one transmitted frame as block and line bits; the previous block is kept between calls
    * - ``bfec_chan_awgn``

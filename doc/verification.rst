@@ -86,7 +86,7 @@ Each output frame is matched by content against the frames still pending, in ord
 - A flagged frame is placed at the pending frame it is closest to, or at the next one when it is closer to none (loss-of-signal garbage, for example).
 - Pending frames passed over are errors, unless the test allows output-buffer drops, in which case they are counted as drops. A drop within 12 frames of lock is an error, because the buffer cannot fill that early.
 - A frame the framer cannot be locked on must not come out, and every frame the framer is locked on must come out by the end of the test.
-- A flagged frame is an error unless the frame or a neighbour carries an impairment that the test does not require to be corrected, the channel is noisy enough that the test allows flags, or the frame is the first of a stream on a noisy channel.
+- A flagged frame is an error unless the frame or a neighbour carries an impairment that the test does not require to be corrected or the noise of a case that puts noise on some frames only, the channel is noisy enough that the test allows flags, or the frame is the first of a stream on a noisy channel.
 
 So a noise-free test, and any impairment marked as recoverable, requires every frame to come out correct and unflagged.
 
@@ -157,6 +157,9 @@ Each case is a make target ``test-top-<case>``. The long throughput runs use ``T
    * - ``awgn-1e2``
      - 10 frames, AWGN at 1e-2
      - no unflagged frame differs from its payload, none lost or repeated, flags counted
+   * - ``awgn-5e2-frames``
+     - 14 frames, AWGN at 5e-2 on frames 4 to 8 and none on the others, frame boundary at lane 32. The seed is one for which the model's outer solver reaches a register length above four on some codeword
+     - no design assertion fails, every frame from lock on out once and in order, no unflagged frame wrong, every flag as the model's, and the noise-free frames that are not next to a noisy one correct and unflagged. After 1,500 idle cycles every receive counter equals the model's or the AXI port, and ``CNT_FRAME_UNCORR`` and ``CNT_FRAME_OUT`` equal the model's frames flagged and paired. The model must count a codeword with a register length above four
    * - ``gaps-random``
      - 10 frames, AWGN 1e-3, valid 70% at random, ``tready`` 80% at random
      - as ``awgn-1e3``
@@ -821,6 +824,8 @@ The last full run is the test step of ``.ci/run`` (``make -j8 test``) on an eigh
 The five gap cases added after that run (``gaps-one-cycle``, ``gaps-edges``, ``gaps-edges-split``, ``reset-gap``, ``rx-enable-gap``) passed on the design of commit ``48fc047`` in 48 to 119 s each, and ``counters``, ``gap-invariance``, ``gaps-random``, ``duty-874``, ``reset-one-cycle``, ``reset-midtraffic``, ``rx-disable`` and ``noise-free`` passed again with the changed testbench.
 
 ``erasure-places`` and ``listed-errors`` were added later and passed in the simulator on the design of commit ``fc6e1c9`` in 155 and 162 s, run two at once beside other jobs. Each released 11 frames, none flagged, with the latency of 1,647 cycles of ``noise-free``.
+
+``awgn-5e2-frames`` was added later and passed in the simulator on the design of commit ``56d70b0`` in 26 s on two cores. It released frames 2 to 16 once and in order. Frames 4 to 9 were flagged by the design and the model alike, frame 9 although it is noise-free, and the others were correct and unflagged. Every counter equalled the model's (``CNT_FRAME_UNCORR`` 6, ``CNT_FRAME_OUT`` 15), and the model counted one outer codeword with a register length above four. In a copy of the RTL with the outer solver of ``827898e``, whose assertion ``a_length`` bounds the locator degree by ``OUTER_T``, the case fails on that assertion. Under Verilator (``make coverage-top COV_CASES=test-top-awgn-5e2-frames COV_JOBS=2``) it passed with the same frames, flags and counters, in 112 s of simulation after a build of 444 s. ``noise-free`` and ``awgn-1e2`` passed again in the simulator with the changed testbench.
 
 With ``make -k -j3 test-top-full-rate test-top-bp-full test-top-bp-937 TOP_LONG_FRAMES=110`` on the same design with the correction-count fix, ``full-rate`` released 108 frames, all correct, each with a latency of 1,647 cycles, ``bp-937`` released 108 frames with no loss, and ``bp-full`` released 101 frames and dropped 7 whole frames, the first at frame 16. Each took about 65 s.
 
