@@ -90,7 +90,7 @@ Each output frame is matched by content against the frames still pending, in ord
 
 So a noise-free test, and any impairment marked as recoverable, requires every frame to come out correct and unflagged.
 
-The model's frame-level receiver (``bfec_rx_push_word``, ``bfec_rx_pop_frame``) is fed every valid word the design gets, with the default configuration. Where a case needs it, the testbench also notes after every word the model's corrections frame by frame: the inner corrections of each frame as it enters the handoff, the staircase flips of the pass run at that step, and the outer corrections of each frame as it leaves. It has no output buffer, so its frames are paired with the design's in order, skipping one model frame for each drop the scoreboard counted. Every pair must agree on ``tuser`` and on every payload bit, and on the multiframe counter when neither is flagged. At the end of a run the model is flushed, and a design frame without a model frame is an error.
+The model's frame-level receiver (``bfec_rx_push_word``, ``bfec_rx_pop_frame``) is fed every valid word the design gets, with the design's receive configuration (the default, unless the case writes ``FR_CFG``). Where a case needs it, the testbench also notes after every word the model's corrections frame by frame: the inner corrections of each frame as it enters the handoff, the staircase flips of the pass run at that step, and the outer corrections of each frame as it leaves. It has no output buffer, so its frames are paired with the design's in order, skipping one model frame for each drop the scoreboard counted. Every pair must agree on ``tuser`` and on every payload bit, and on the multiframe counter when neither is flagged. At the end of a run the model is flushed, and a design frame without a model frame is an error.
 
 A frame that the framer walk expects but the design never releases is an error, and the model's frame for it is skipped in the pairing, so that one missing frame does not shift every later pair. A frame lost in a reset of the receive path (below) must not come out at all.
 
@@ -118,6 +118,23 @@ Clearing ``RX_EN`` is a ``CTRL`` write whose completion the master passes to the
 The reset cases (``rx-disable``, ``reset-midtraffic`` and ``reset-one-cycle``) drive decoy words in the cycles whose word the port must drop: every cycle with ``i_rst_n`` low, and the cycles before ``RX_EN`` applies again, the access phase of its write included. A decoy is valid and holds the alignment word at lane 0 on a noise-free zero background. A decoy that the design took would start a hunt ahead of the real stream, miss 256 words later and delay the lock by one frame. The case therefore checks the lock frame against the word of the first cycle after the reset, which must be taken, and checks that the last decoy went in the cycle before. A case can also leave the first cycle after a reset, or the first cycle in which ``RX_EN`` applies again, idle, with ``i_llr_valid`` low and a decoy on the bus (``reset-gap``, ``rx-enable-gap``). The alignment word then goes in one cycle later, and the lock frame is checked against that cycle.
 
 In the transmit cases ``o_tx_tready`` and ``o_line_valid`` must be low in every cycle unless ``TX_EN`` was set in that cycle and in the one before, so they can rise two cycles after the access phase of the write that sets it at the earliest.
+
+Stream switches
+~~~~~~~~~~~~~~~
+
+The switch cases play a protection switch to another transmitter right after a loss of lock, at distances where the framer relocks within a few words. ``FR_CFG`` is written after reset with ``THRESH`` 24, ``N_LOSS`` 1 and ``N_LOCK`` 1 (``stream-switch``) or 0 (``stream-switch-lock0``), and the model's receiver takes the same values. The first word goes in once the write applies, and input valid is high in every cycle from then on. ``REL_CFG`` keeps its default.
+
+The input is a chain of 17 streams, each from a transmitter that starts a stream there, at a lane offset of its own:
+
+- Stream ``s`` has counter ``500s`` on its first frame, which also sets the stream-start field. The lanes of the word ahead of its first LLR carry filler, clean LLRs of random bits, so stream 0 begins with 300 LLRs of filler.
+- A stream sends four noise-free frames and then the first words of a fifth, whose alignment word has 40 LLRs of the wrong sign at magnitude 1. The framer misses that word and loses lock there.
+- The next stream's first LLR, and with it its alignment word, is in the ``k``-th valid word after the first word of that fifth frame. ``k`` is 1 for the first switch and grows by one a switch, to 16 for the last.
+- Two frames of zero LLRs follow the last stream, which ends it the same way.
+- Stream 0 is at lane 300. Of the others, one in four starts on a word boundary, one in four at lane 1025 or above (its alignment word split over two words), and the rest at lanes drawn from the seed.
+
+Every stream must lock on its first frame and lose lock at its fifth, so the four frames of each stream, 68 in all, are expected out, and nothing else. The framer walk above is not used. The case also checks that each stream begins at its planned lane and word.
+
+A fault at one distance can disturb the switches after it. The debug plusargs ``+switches=1 +switch_distance=K`` therefore run streams 0 and 1 alone with ``k`` = ``K``, and ``+trace_frames`` names, for every output frame of any case, the frame sent that it equals or the nearest one.
 
 Watchdog, reset and latency
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -196,6 +213,12 @@ Each case is a make target ``test-top-<case>``. The long throughput runs use ``T
    * - ``los-relock``
      - six frames of loss of signal from word 100 of frame 5
      - frames up to the loss out, then none until relock exactly three frames after the loss ends, no unflagged frame wrong
+   * - ``stream-switch``
+     - 17 streams with ``N_LOCK`` 1 and ``N_LOSS`` 1, each lost at its fifth frame and followed by the next, whose alignment word starts 1, 2 and so on up to 16 valid words after the first word of the lost frame (`Stream switches`_)
+     - the four frames of every stream out once, in order, correct and unflagged, each equal to the model's frame, 68 frames in all, and after 1,500 idle cycles every receive counter equal to the model's or to the AXI port, 17 locks and 17 losses, ``FR_CFG`` as written and ``RX_STATE`` clear
+   * - ``stream-switch-lock0``
+     - as ``stream-switch`` with ``N_LOCK`` 0 and other lane offsets
+     - as ``stream-switch``
    * - ``crossing-decodes``
      - weak codewords leaving four errors in row 0 (columns 511, 260, 270, 280) and row 5 (columns 300, 290, 310, 320) of frames 5 and 8, so that a row code and a column code both correct the shared bit in one pass, at the half boundary (column 511) and inside a half (payload column 300), for both parities of the set index
      - every frame recovered

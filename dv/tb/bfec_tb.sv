@@ -7,7 +7,6 @@ module bfec_tb;
 
   localparam realtime CLK_PERIOD = 2.083ns;
   localparam int unsigned RESET_CYCLES = 8;
-  localparam int unsigned TAIL_FRAMES = 8;  // frames sent after the last checked one
   localparam int unsigned LONG_FRAMES_DEF = 40;
   localparam int unsigned APB_WAIT_LIMIT = 16;  // the register file has no wait states
   localparam int unsigned IRQ_LATENCY_MAX = 64;  // testbench bound, word to o_irq
@@ -407,7 +406,7 @@ module bfec_tb;
   // RUN CONTROL
   task automatic new_pass(tb_cfg run_cfg);
     cfg = run_cfg;
-    source = new(cfg, cfg.frames + TAIL_FRAMES);
+    source = new(cfg, cfg.frames + cfg.tail_frames);
     driver = new(cfg, source);
     sink = new(cfg);
     board = new(cfg, source);
@@ -1385,11 +1384,65 @@ module bfec_tb;
     finish_loopback();
   endtask
 
+  // Streams switched in at a loss of lock, one valid word further from it each time. The
+  // input waits for FR_CFG, and the model takes the same configuration.
+  task automatic test_stream_switch(tb_cfg first);
+    tb_apb_req req;
+    logic [31:0] counts[CNT_COUNT];
+    int unsigned streams;
+    int unsigned lost;
+    int unsigned expected;
+    new_pass(first);
+    running = 1;
+    driver.pause_at = 0;
+    req = apb_req(1, REG_FR_CFG, cfg.fr_cfg_value(), 4'hf);
+    apb_post(req);
+    bfec_rx_config(cfg.fr_thresh, cfg.n_lock, cfg.n_loss, REL_THRESH_DEF, N_BURST_DEF);
+    reset_design(RESET_CYCLES);
+    announce();
+    apb_wait(req);
+    check_response(req, 0);
+    driver.pause_at = -1;
+    run_to_end();
+
+    // every switch where it was placed
+    streams = cfg.switches + 1;
+    for (int unsigned s = 0; s < streams; s++) begin
+      tb_frame frame;
+      frame = source.frames[source.lock_frames[s]];
+      check(frame.first_lane == source.lane_of[s], $sformatf(
+            "stream %0d begins at lane %0d, planned %0d", s, frame.first_lane, source.lane_of[s]));
+      if (s == 0) continue;
+      lost = source.loss_frames[s-1];
+      check(frame.first_word - source.frames[lost].first_word == longint'(source.switch_words(s)),
+            $sformatf(
+            "stream %0d begins %0d words after the lost frame of stream %0d, planned %0d",
+            s, frame.first_word - source.frames[lost].first_word, s - 1, source.switch_words(s)));
+      $display("%s: stream %0d at lane %0d, counter %0d, alignment word %0d words after frame %0d",
+               cfg.name, s, frame.first_lane, frame.mfc, source.switch_words(s), lost);
+    end
+
+    model_counters(counts);
+    reg_expect(REG_FR_CFG, cfg.fr_cfg_value(), "idle output");
+    reg_expect(REG_RX_STATE, '0, "input ended in zero LLRs");
+    expect_counter(counts, REG_CNT_LOCK, source.lock_frames.size(), "the stimulus");
+    expect_counter(counts, REG_CNT_LOSS, source.loss_frames.size(), "the stimulus");
+    expected = SWITCH_FRAMES * streams;
+    check(board.out_frames == expected && board.flagged == 0, $sformatf(
+          "%0d frames out, %0d of them flagged, %0d expected unflagged",
+          board.out_frames, board.flagged, expected));
+    end_pass();
+    check(board.model_compared == expected, $sformatf(
+          "%0d frames compared with the model, %0d expected", board.model_compared, expected));
+  endtask
+
   initial begin
     string name;
     int unsigned long_frames;
     int unsigned frames;
     int unsigned watchdog;
+    int unsigned switches;
+    int unsigned distance;
     tb_cfg first;
 
     if (!$value$plusargs("test=%s", name)) name = "noise-free";
@@ -1399,6 +1452,16 @@ module bfec_tb;
     if ($value$plusargs("frames=%d", frames)) first.frames = frames;
     if ($value$plusargs("watchdog=%d", watchdog)) first.watchdog = watchdog;
     if ($test$plusargs("known_check")) known_check = 1;
+
+    // Debug: +switches=N +switch_distance=K runs N switches from distance K on.
+    if (first.switches > 0) begin
+      switches = first.switches;
+      distance = first.switch_distance;
+      void'($value$plusargs("switches=%d", switches));
+      void'($value$plusargs("switch_distance=%d", distance));
+      if (switches == 0 || distance == 0) $fatal(1, "%s: switches and distance start at 1", name);
+      first.set_switches(switches, distance);
+    end
 
     case (name)
       "gap-invariance": test_gap_invariance(first, long_frames);
@@ -1417,6 +1480,7 @@ module bfec_tb;
       "ber-step": test_ber_step(first);
       "erasure-places", "listed-errors": test_impairment_counters(first);
       "tx-reset": test_tx_reset(first);
+      "stream-switch", "stream-switch-lock0": test_stream_switch(first);
       "x-start": begin
         known_check = 1;
         run_pass(first);

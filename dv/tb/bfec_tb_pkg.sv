@@ -14,6 +14,11 @@ package bfec_tb_pkg;
   localparam int LLR_FULL_NEG = -16;  // wrong-sign bursts use the full scale
   localparam int unsigned SEARCH_AHEAD = 24;  // pending frames an output frame is matched against
   localparam int unsigned ALIGN_IMAGE_CW = 200;  // row 100, columns 0..127
+  localparam int unsigned SWITCH_FRAMES = 4;  // frames of a stream before it is lost
+  localparam int unsigned SWITCH_FIRST_LANE = 300;  // lane offset of the first stream
+  localparam int unsigned SWITCH_MFC_STEP = 500;  // counter of stream s starts at 500 s
+  localparam int unsigned SWITCH_WEAK_BITS = 40;  // wrong-sign LLRs in the alignment word that misses
+  localparam int unsigned SWITCH_TAIL = 2;  // frames of zero LLRs after the last stream
 
   typedef llr_t [LANES-1:0] llr_word_t;
   typedef logic [AXIS_W-1:0] beat_t;
@@ -511,6 +516,12 @@ package bfec_tb_pkg;
     int unsigned reset_cycles;  // length of a reset in mid-traffic
     bit gap_garbage;  // gap cycles carry random words and decoys instead of the last word
     int unsigned reset_gap;  // idle cycles after a receive reset before the first word
+    int unsigned tail_frames;  // frames sent after the last checked one
+    int unsigned fr_thresh;  // FR_CFG fields a case writes after reset
+    int unsigned n_lock;
+    int unsigned n_loss;
+    int unsigned switches;  // streams after the first, each switched in at a loss of lock
+    int unsigned switch_distance;  // words from the lost frame to the first switched alignment word
 
     function new(string name);
       this.name = name;
@@ -544,6 +555,25 @@ package bfec_tb_pkg;
       reset_cycles = 8;
       gap_garbage = 0;
       reset_gap = 0;
+      tail_frames = 8;
+      fr_thresh = FR_THRESH_DEF;
+      n_lock = N_LOCK_DEF;
+      n_loss = N_LOSS_DEF;
+      switches = 0;
+      switch_distance = 1;
+    endfunction
+
+    // Each switch comes one valid word later than the one before it. The checked frames end
+    // with the last stream's, and the input ends with frames of zero LLRs.
+    function void set_switches(int unsigned count, int unsigned distance);
+      switches = count;
+      switch_distance = distance;
+      frames = 1 + (SWITCH_FRAMES + 1) * count + SWITCH_FRAMES;
+      tail_frames = SWITCH_TAIL;
+    endfunction
+
+    function logic [31:0] fr_cfg_value();
+      return 32'(fr_thresh) | (32'(n_lock) << 8) | (32'(n_loss) << 16);
     endfunction
 
     function void add(imp_e kind, int unsigned frame, longint unsigned pos, longint unsigned count,
@@ -582,6 +612,8 @@ package bfec_tb_pkg;
     bit flag_ok;  // a flagged frame is acceptable
     longint last_input_cycle;
     longint aw_cycle;  // cycle that carried the last LLR of its alignment word
+    longint first_word;  // valid word that carried its first LLR, and the lane of it
+    int unsigned first_lane;
     bit released;
     bit flagged;
     bit dropped;
@@ -594,6 +626,8 @@ package bfec_tb_pkg;
       flag_ok = 0;
       last_input_cycle = -1;
       aw_cycle = -1;
+      first_word = -1;
+      first_lane = 0;
     endfunction
 
     function int unsigned distance(input beats_t other);
@@ -624,6 +658,9 @@ package bfec_tb_pkg;
     line_t received[$];  // line frames from the transmit path, waiting for the receiver
     int unsigned received_index[$];
     int unsigned tx_next;  // next frame to go into the transmit path
+    int unsigned length;  // LLRs of the frame built last, after which the driver moves on
+    int unsigned lane_of[];  // switches: lane offset of each stream's frames
+    tb_rand filler;
     int unsigned errors;
     int unsigned checks;
 
@@ -631,6 +668,8 @@ package bfec_tb_pkg;
       this.cfg = cfg;
       this.limit = limit;
       next_frame = 0;
+      length = LINE_BITS;
+      filler = new(cfg.seed + 71);
       tx_next = 0;
       errors = 0;
       checks = 0;
@@ -655,6 +694,10 @@ package bfec_tb_pkg;
       bit locked;
       bit first_of_stream[];
 
+      if (cfg.switches > 0) begin
+        plan_switches();
+        return;
+      end
       locked_on = new[limit];
       first_of_stream = new[limit];
       flag_ok = new[limit];
@@ -712,6 +755,105 @@ package bfec_tb_pkg;
       for (int unsigned f = 0; f < limit; f++)
       flag_ok[f] = cfg.flags_allowed || hard[f] || (f > 0 && hard[f-1]) ||
           (f + 1 < limit && hard[f+1]) || (first_of_stream[f] && cfg.pre_ber > 0.0);
+    endfunction
+
+    // STREAM SWITCHES
+    // Frame 0 is filler up to the first stream's lane offset. Stream s then takes frames
+    // 1+5s to 4+5s, each from a transmitter that starts a stream there, and frame 5+5s holds
+    // the first words of its fifth frame, whose alignment word misses, cut after the word
+    // that carries the next stream's first LLR. The last stream is followed by zero LLRs.
+    // With N_LOCK and N_LOSS of 0 or 1 every stream locks on its first frame and is lost at
+    // its fifth.
+    function void switch_place(int unsigned index, output int unsigned stream,
+                               output int unsigned number);
+      stream = (index - 1) / (SWITCH_FRAMES + 1);
+      if (stream > cfg.switches) stream = cfg.switches;
+      number = index - 1 - (SWITCH_FRAMES + 1) * stream;
+    endfunction
+
+    // valid words from the first word of the lost frame to the first word of stream s
+    function int unsigned switch_words(int unsigned stream);
+      return cfg.switch_distance + stream - 1;
+    endfunction
+
+    // One stream in four starts on a word boundary and one in four with its alignment word
+    // split over two words.
+    function void plan_switches();
+      tb_rand rng;
+      int unsigned stream;
+      int unsigned number;
+      locked_on = new[limit];
+      flag_ok = new[limit];
+      lane_of = new[cfg.switches + 1];
+      rng = new(cfg.seed * 31);
+      lane_of[0] = SWITCH_FIRST_LANE;
+      for (int unsigned s = 1; s <= cfg.switches; s++)
+      case (s % 4)
+        1: lane_of[s] = 0;
+        3: lane_of[s] = rng.range(LANES - AW_W + 1, LANES - 1);
+        default: lane_of[s] = rng.range(1, LANES - AW_W);
+      endcase
+      lock_frame = 1;
+      for (int unsigned f = 1; f < limit; f++) begin
+        switch_place(f, stream, number);
+        locked_on[f] = number < SWITCH_FRAMES;
+        if (number == 0) lock_frames.push_back(f);
+        if (number == SWITCH_FRAMES) loss_frames.push_back(f);
+      end
+    endfunction
+
+    // Clean LLRs of random bits over the lanes ahead of a stream's first frame.
+    function void fill_filler(int unsigned first, int unsigned count);
+      longint unsigned bits;
+      for (int unsigned i = 0; i < count; i++) begin
+        if (i % 64 == 0) bits = filler.next();
+        llr[first+i] = bits[i%64] ? byte'(-LLR_CLEAN) : byte'(LLR_CLEAN);
+      end
+    endfunction
+
+    function tb_frame build_switch();
+      tb_frame frame;
+      byte unsigned prev[ROWS];
+      int unsigned stream;
+      int unsigned number;
+      int unsigned cut;
+      frame = new(next_frame);
+      frame.expected = locked_on[next_frame];
+      frame.flag_ok = 0;
+      if (next_frame == 0) begin
+        frame.mfc = 0;
+        frame.start = 0;
+        foreach (frame.beats[b]) frame.beats[b] = '0;
+        fill_filler(0, lane_of[0]);
+        length = lane_of[0];
+        frames.push_back(frame);
+        next_frame++;
+        return frame;
+      end
+
+      switch_place(next_frame, stream, number);
+      frame.mfc = (SWITCH_MFC_STEP * stream + number) % (1 << MFC_W);
+      frame.start = (number == 0);
+      fill_payload(next_frame);
+      prev = block_column;
+      model_tx_frame(frame);
+      if (!frame.start) check_staircase(prev);
+      pack_beats(frame);
+      channel(frame);
+
+      // the lost frame: a weak miss, then the next stream's filler
+      if (number == SWITCH_FRAMES && stream < cfg.switches) begin
+        for (int unsigned p = 0; p < SWITCH_WEAK_BITS; p++)
+        llr[p] = (line[p] != 0) ? 8'sd1 : -8'sd1;
+        cut = switch_words(stream + 1) * LANES - lane_of[stream];
+        fill_filler(cut, lane_of[stream+1]);
+        length = cut + lane_of[stream+1];
+      end else if (number >= SWITCH_FRAMES) begin
+        foreach (llr[p]) llr[p] = 0;
+      end
+      frames.push_back(frame);
+      next_frame++;
+      return frame;
     endfunction
 
     // Polarity changes between the alignment words of consecutive locked frames, each of
@@ -906,6 +1048,8 @@ package bfec_tb_pkg;
     function tb_frame build();
       tb_frame frame;
       byte unsigned prev[ROWS];
+      length = LINE_BITS;
+      if (cfg.switches > 0) return build_switch();
       if (cfg.loopback) return build_received();
       frame = new(next_frame);
       header_of(frame);
@@ -1095,10 +1239,14 @@ package bfec_tb_pkg;
           word[lane] = '0;
           continue;
         end
+        if (pos == 0) begin
+          current.first_word = longint'(words);
+          current.first_lane = lane;
+        end
         word[lane] = llr_t'(source.llr[pos]);
         pos++;
         if (pos == AW_W) aligned = int'(current.index);
-        if (pos == LINE_BITS) begin
+        if (pos == source.length) begin
           ended = int'(current.index);
           pos = 0;
           current = source.can_build() ? source.build() : null;
@@ -1767,12 +1915,33 @@ package bfec_tb_pkg;
       return -1;
     endfunction
 
+    // Debug: +trace_frames names the frame sent that each output frame equals, or the nearest.
+    function void trace_frame(input beats_t beats, bit user, longint cycle);
+      int unsigned best;
+      int unsigned best_distance;
+      int unsigned distance;
+      best = 0;
+      best_distance = PAYLOAD_BITS + 1;
+      foreach (source.frames[k]) begin
+        distance = source.frames[k].distance(beats);
+        if (distance < best_distance) begin
+          best = k;
+          best_distance = distance;
+        end
+      end
+      $display("[%0d] output frame %0d, tuser %0b: %s frame %0d (counter %0d)%s", cycle,
+               out_frames, user, best_distance == 0 ? "equal to" : "nearest", best,
+               source.frames[best].mfc, best_distance == 0 ? "" : $sformatf(
+               ", %0d bits apart", best_distance));
+    endfunction
+
     function void frame_out(input beats_t beats, bit user, longint cycle);
       int found;
       int unsigned best;
       int unsigned best_distance;
       int unsigned distance;
       tb_frame frame;
+      if ($test$plusargs("trace_frames")) trace_frame(beats, user, cycle);
       out_frames++;
       checks++;
       found = find_equal(beats, next_index, next_index + SEARCH_AHEAD);

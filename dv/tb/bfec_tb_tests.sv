@@ -194,6 +194,16 @@ package bfec_tb_tests_pkg;
         // zero bits of the header do not follow it, and locks on frames 1 and 2.
         cfg.start_pos = 10 * LANES + 300;
       end
+      "stream-switch", "stream-switch-lock0": begin
+        // Sixteen switches, at 1 to 16 valid words from the loss. N_LOCK 0 acts as 1.
+        cfg.seed = (name == "stream-switch") ? 128 : 129;
+        cfg.fr_thresh = 24;
+        cfg.n_lock = (name == "stream-switch") ? 1 : 0;
+        cfg.n_loss = 1;
+        cfg.set_switches(16, 1);
+        cfg.start_set = 1;
+        cfg.quiet = 1500;
+      end
 
       "erasure-places": begin
         // Zero runs at every placement, a loss of exactly one input word and a slip with its

@@ -36,7 +36,7 @@ TOP_CASES := noise-free:11 awgn-1e3:12 awgn-5e3:13 awgn-1e2:14 gaps-random:15 \
   loopback:71 loopback-awgn:72 tx-restart:73 tx-align-like:74 tx-cut:75
 TOP_CASES += reset-one-cycle:67 ber-step:68 x-start:69 tx-counters:76 tx-reset:77
 TOP_CASES += gaps-one-cycle:27 gaps-edges:28 gaps-edges-split:29 reset-gap:70 rx-enable-gap:78
-TOP_CASES += erasure-places:36 listed-errors:37
+TOP_CASES += erasure-places:36 listed-errors:37 stream-switch:38 stream-switch-lock0:39
 
 $(foreach case,$(TOP_CASES),$(eval $(call top_test,$(word 1,$(subst :, ,$(case))),$(word 2,$(subst :, ,$(case))))))
 
