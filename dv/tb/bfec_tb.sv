@@ -1418,7 +1418,7 @@ module bfec_tb;
             $sformatf(
             "stream %0d begins %0d words after the lost frame of stream %0d, planned %0d",
             s, frame.first_word - source.frames[lost].first_word, s - 1, source.switch_words(s)));
-      $display("%s: stream %0d at lane %0d, counter %0d, alignment word %0d words after frame %0d",
+      $display("%s: stream %0d at lane %0d, counter %0d, in word %0d from the first word of frame %0d",
                cfg.name, s, frame.first_lane, frame.mfc, source.switch_words(s), lost);
     end
 
@@ -1459,7 +1459,9 @@ module bfec_tb;
       distance = first.switch_distance;
       void'($value$plusargs("switches=%d", switches));
       void'($value$plusargs("switch_distance=%d", distance));
-      if (switches == 0 || distance == 0) $fatal(1, "%s: switches and distance start at 1", name);
+      // a distance of a whole frame would reach the lost stream's next alignment word
+      if (switches == 0 || distance == 0 || distance + switches > FRAME_CYCLES)
+        $fatal(1, "%s: at least one switch, at distances from 1 to %0d", name, FRAME_CYCLES - 1);
       first.set_switches(switches, distance);
     end
 
