@@ -13,7 +13,7 @@ Every test has a fixed seed. The payload of each frame is drawn from a splitmix6
 
 The channel is one of:
 
-- noise-free: LLR +15 for a 0 and -15 for a 1, the saturation of the model's channel,
+- noise-free: LLR +12 for a 0 and -12 for a 1, the scale that the interface sets for a noise-free bit,
 - AWGN: ``bfec_chan_awgn`` at the test's pre-FEC BER, seeded per frame.
 
 The line driver sends LLR ``1152t`` to ``1152t+1151`` of the stream as input word ``t``. The stream begins part-way through frame 0 (at a lane and word drawn from the seed, unless the test sets it), so the first alignment word the framer sees in full is frame 1's. Valid gaps follow one of these patterns:
@@ -848,7 +848,7 @@ The five gap cases added after that run (``gaps-one-cycle``, ``gaps-edges``, ``g
 
 ``erasure-places`` and ``listed-errors`` were added later and passed in the simulator on the design of commit ``fc6e1c9`` in 155 and 162 s, run two at once beside other jobs. Each released 11 frames, none flagged, with the latency of 1,647 cycles of ``noise-free``.
 
-``awgn-5e2-frames`` was added later and passed in the simulator on the design of commit ``56d70b0`` in 26 s on two cores. It released frames 2 to 16 once and in order. Frames 4 to 9 were flagged by the design and the model alike, frame 9 although it is noise-free, and the others were correct and unflagged. Every counter equalled the model's (``CNT_FRAME_UNCORR`` 6, ``CNT_FRAME_OUT`` 15), and the model counted one outer codeword with a register length above four. In a copy of the RTL with the outer solver of ``827898e``, whose assertion ``a_length`` bounds the locator degree by ``OUTER_T``, the case fails on that assertion. Under Verilator (``make coverage-top COV_CASES=test-top-awgn-5e2-frames COV_JOBS=2``) it passed with the same frames, flags and counters, in 112 s of simulation after a build of 444 s. ``noise-free`` and ``awgn-1e2`` passed again in the simulator with the changed testbench.
+``awgn-5e2-frames`` passed in the simulator on the design of commit ``56d70b0`` in 26 s on two cores. It released frames 2 to 16 once and in order. Frames 4 to 9 were flagged by the design and the model alike, frame 9 although it is noise-free, and the others were correct and unflagged. Every counter equalled the model's (``CNT_FRAME_UNCORR`` 6, ``CNT_FRAME_OUT`` 15), and the model counted one outer codeword with a register length above four. In a copy of the RTL with the outer solver of ``827898e``, whose assertion ``a_length`` bounds the locator degree by ``OUTER_T``, the case fails on that assertion. Under Verilator (``make coverage-top COV_CASES=test-top-awgn-5e2-frames COV_JOBS=2``) it passed with the same frames, flags and counters, in 112 s of simulation after a build of 444 s. ``noise-free`` and ``awgn-1e2`` passed again in the simulator with the changed testbench.
 
 With ``make -k -j3 test-top-full-rate test-top-bp-full test-top-bp-937 TOP_LONG_FRAMES=110`` on the same design with the correction-count fix, ``full-rate`` released 108 frames, all correct, each with a latency of 1,647 cycles, ``bp-937`` released 108 frames with no loss, and ``bp-full`` released 101 frames and dropped 7 whole frames, the first at frame 16. Each took about 65 s.
 
