@@ -66,7 +66,7 @@ Variables of the make target: ``COV_UNITS`` (the benches, every unit bench and `
 Results
 -------
 
-The figures come from a whole ``.ci/run`` in a fresh clone of commit ``c15f690`` with an empty home folder, on the design as of that commit. Every case of the unit benches passed under Verilator, and every top-level case but the known failure ``circulant-burst``, which fails as in the simulator (frame 6 flagged uncorrectable) and writes no coverage file. ``x-start`` checks that the control outputs start unknown, which a two-state simulator cannot show, so it is left out of the coverage step (``COV_SKIP``) and runs only in the simulator's test step. The make target met the target for every unit and for the total.
+The figures come from a whole ``.ci/run`` in a fresh clone of commit ``6647035`` with an empty home folder, on the design as of that commit. Every case of the unit benches passed under Verilator, and every top-level case but the known failure ``circulant-burst``, which fails as in the simulator (frame 6 flagged uncorrectable) and writes no coverage file. ``x-start`` checks that the control outputs start unknown, which a two-state simulator cannot show, so it is left out of the coverage step (``COV_SKIP``) and runs only in the simulator's test step. The make target met the target for every unit and for the total.
 
 .. list-table::
    :header-rows: 1
@@ -84,12 +84,12 @@ The figures come from a whole ``.ci/run`` in a fresh clone of commit ``c15f690``
      - none
      - met
    * - framer
-     - 256 of 256 (100%)
-     - 76 of 76 (100%)
+     - 252 of 252 (100%)
+     - 74 of 74 (100%)
      - met
    * - handoff
-     - 250 of 250 (100%)
-     - 104 of 104 (100%)
+     - 251 of 251 (100%)
+     - 105 of 105 (100%)
      - met
    * - ldpc
      - 128 of 128 (100%)
@@ -116,12 +116,12 @@ The figures come from a whole ``.ci/run`` in a fresh clone of commit ``c15f690``
      - 136 of 136 (100%)
      - met
    * - window
-     - 938 of 938 (100%)
-     - 291 of 291 (100%)
+     - 1,032 of 1,032 (100%)
+     - 311 of 311 (100%)
      - met
    * - whole RTL
-     - 2,917 of 2,917 (100%)
-     - 1,048 of 1,049 (99.9%)
+     - 3,008 of 3,008 (100%)
+     - 1,067 of 1,068 (99.9%)
      - met
 
 The points of ``bfec_top`` are the registers of its path resets. The figures are high because Verilator's points are coarse. A line reached with one value counts as covered whatever its other values, and continuous assignments carry no point.
@@ -141,8 +141,8 @@ The cover points of the test plan are the covergroups of the top-level testbench
      - 11 of 11
      -
    * - ``cg_impairment``
-     - 33 of 50
-     - ``kind[4]`` (position list), used only by the known failure ``circulant-burst``, which writes no coverage file, and 16 crosses of kind and placement: ``kind[1]`` with ``align_word``, ``codewords``, ``frames`` and ``in_codeword``, ``kind[2]`` with ``in_codeword``, ``kind[3]`` with ``codewords`` and ``in_codeword``, ``kind[4]`` with all five placements, and ``kind[5]`` with ``align_word``, ``codewords``, ``frames`` and ``words``. Several of them the kind excludes (a weak codeword lies inside one codeword).
+     - 43 of 50
+     - seven crosses of kind and placement that the kind excludes, listed under `Bins that cannot occur`_
    * - ``cg_beat``
      - 8 of 8
      -
@@ -158,10 +158,10 @@ The cover points of the test plan are the covergroups of the top-level testbench
 
 The list of missed bins at the end of the cover-point section of ``summary.txt`` names each one.
 
-Bins of the later cases
-^^^^^^^^^^^^^^^^^^^^^^^
+Bins of the impairment cases
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The cases ``erasure-places`` and ``listed-errors`` were added after that run to drive every impairment bin that can occur. They were measured alone, with ``make coverage-top COV_CASES="test-top-erasure-places test-top-listed-errors"`` at commit ``c4658f0``, and not yet in a whole run. Both passed under Verilator, and between them they hit the ten bins below. The release figures will come from the next whole run, which should then hit 88 of the 105 bins and miss only the 17 that cannot occur.
+The cases ``erasure-places`` and ``listed-errors`` drive the impairment bins that no other case reaches. Between them they hit the ten bins below, so the whole run hits 88 of the 105 bins and misses only the 17 that cannot occur.
 
 .. list-table::
    :header-rows: 1
