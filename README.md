@@ -105,4 +105,4 @@ Each line gives the state and the reason, and the document named holds the detai
 - The routed framer has not been proved equal to its RTL, because the equivalence check ended without a verdict at its 60-minute budget, at 14.7 GB (`make eq-bfec_framer`).
 - In the linked timing of `make synth` every path between two units and between two window parts keeps positive slack, but the window top's slot table register misses by up to 1,456.6 ps into the commit stages, records, tracker, scheduler and drain, because its unbuffered net drives about 190 loads, while the routed commit stages accept it until 343 ps. `i_rx_tready` into the output stage (-83.0 ps) and `i_rst_n` into the register file (-16.4 ps) miss only there, both positive in their routed units (`doc/implementation.rst`, Full design).
 - The layout of `bfec_rx_out` describes `202d781`. Only package constants that it does not read have changed among its sources since, and its synthesis at this RTL gives the same cells and estimate, but it has not been laid out again.
-- CI takes longer than the half hour aimed at. The whole `.ci/run` last finished at `3ac7f9b`, in 2,820 s on 8 cores with an empty HOME. At `390e79f`, the RTL of this state, a fresh clone with an empty HOME passed lint, elab, every proof and the mutants (29 of 30 killed, M30 waived) beside other jobs, and `make test` in a second fresh clone passed (132 passed, the one listed known failure). Its coverage step had passed 84 of 123 cases with none failed when the run was stopped, so no coverage figure of this state is given, and `doc/coverage.rst` describes earlier runs.
+- CI takes longer than the half hour aimed at. The whole `.ci/run` at `6647035` passed in a fresh clone with an empty HOME in 3,762 s on 8 cores (coverage 3,242 s, tests 520 s), while layouts ran beside it: 139 passed with the one listed known failure, mutants 29 of 30 killed (M30 waived), every proof passed, coverage 3,008/3,008 lines, 1,067/1,068 branches and 88 of 105 cover bins (`doc/coverage.rst`).
