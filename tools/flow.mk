@@ -89,14 +89,14 @@ $(foreach block,$(SYN_BLOCKS),$(eval $(call \
 SYN_TOP_BUILD := $(SYN_BUILD)/bfec_top
 TOP_NETLISTS := $(SYN_TOP_BUILD)/bfec_top.v $(foreach unit,$(TOP_UNITS),$(call block_netlist,$(unit)))
 
-$(SYN_TOP_BUILD)/bfec_top.v: rtl/top/bfec_top.sv rtl/common.f $(SYN_SDC) tools/synth.tcl
+$(SYN_TOP_BUILD)/bfec_top.v: rtl/top/bfec_top.sv rtl/common.f $(SYN_SDC) $(module_sdc_bfec_top) tools/synth.tcl
 	$(call gatesyn_run,bfec_top,$(RTL_F),$(SYN_TOP_BUILD),,$(TOP_UNITS))
 
 synth: $(TOP_NETLISTS)
 	rm -rf $(SYN_TOP_BUILD)/linked
 	mkdir -p $(SYN_TOP_BUILD)/linked
 	printf '%s\n' $(TOP_NETLISTS) > $(SYN_TOP_BUILD)/netlists.f
-	SYN_TOP=bfec_top SYN_NETLISTS='$(TOP_NETLISTS)' SYN_INSTANCES='$(TOP_INSTANCES)' SYN_SDC='$(abspath $(SYN_SDC))' \
+	SYN_TOP=bfec_top SYN_NETLISTS='$(TOP_NETLISTS)' SYN_INSTANCES='$(TOP_INSTANCES)' SYN_SDC='$(abspath $(SYN_SDC) $(module_sdc_bfec_top))' \
 	  SYN_LIBS='$(ASAP7_SS_LIBS) $(ASAP7_MACRO_LIBS)' SYN_OUT='$(SYN_TOP_BUILD)/linked' \
 	  SYN_THREADS='$(SYN_THREADS)' TMPDIR=/tmp \
 	  /usr/bin/time -v gatesyn tools/time_top.tcl > $(SYN_TOP_BUILD)/linked/time.log 2>&1; \

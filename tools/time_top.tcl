@@ -40,7 +40,9 @@ set_flatten_separator /
 read_verilog {*}$env(SYN_NETLISTS)
 link_design -as_written $top
 log_step link
-read_sdc $env(SYN_SDC)
+foreach sdc $env(SYN_SDC) {
+  read_sdc $sdc
+}
 log_step constraints
 
 # REPORTS
