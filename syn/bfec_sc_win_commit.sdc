@@ -25,6 +25,12 @@ set_output_delay -max 300 -clock core_clk [get_ports {o_commit* o_ret_stale* o_r
 # wire. Synthesis estimated the crossing XOR into o_push at about 1,190 ps.
 set_output_delay -max 843 -clock core_clk [get_ports {o_push*}]
 
+# Marks: out by 1,200 ps. The tracker takes them at 730 ps (bfec_sc_win_track.sdc), so this
+# pair is closed by the routed figures of both parts, not by the budgets.
+set_output_delay -max 833 -clock core_clk [get_ports {o_mark*}]
+
+# The event counts leave the window for the register file with the budget of bfec.sdc.
+
 # HOLD AT THE INPUTS
 # Every input is launched by a register on the window's clock tree: the feed by the records'
 # ring, the rest as above. The first stage takes the feed straight into registers, so an

@@ -12,9 +12,12 @@ set_input_delay -max 1285 -clock core_clk [get_ports {i_push*}]
 # Query hits: the tracker needs them by 1,300 ps for its stale bits (bfec_sc_win_track.sdc)
 set_output_delay -max 733 -clock core_clk [get_ports {o_query_hit*}]
 
-# Head entries: the store takes them at 300 ps straight from the queue registers. The count of
-# this cycle feeds only a check in the window top, so it keeps the unit budget.
+# Head entries: the store takes them at 300 ps straight from the queue registers.
 set_output_delay -max 1733 -clock core_clk [get_ports {o_wr*}]
+
+# Count of this cycle: read only by a check in the window top, out by 1,200 ps. The pattern
+# also takes the count of the next cycle, which the line below sets again.
+set_output_delay -max 833 -clock core_clk [get_ports {o_count*}]
 
 # Count of the next cycle: straight from the look-ahead register, taken by the commit stages at
 # 450 ps (bfec_sc_win_commit.sdc)

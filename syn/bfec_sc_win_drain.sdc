@@ -11,6 +11,9 @@ set_input_delay -max 1933 -clock core_clk [get_ports {i_syn*}]
 set_output_delay -max 1733 -clock core_clk [get_ports {o_mem_slot* o_mem_row* o_syn_*}]
 set_output_delay -max 1633 -clock core_clk [get_ports {o_mem_rd}]
 
+# The drained rows leave the window for the outer decoder and the output stage with the
+# budget of bfec.sdc.
+
 # HOLD AT THE INPUTS
 # Inside the window every drain input is launched by a block memory macro or a register on
 # the same clock tree as the drain's own rows, so it cannot change before that tree's insertion

@@ -2,7 +2,8 @@
 # Read after bfec.sdc when the block memory is built alone. A neighbour's register output is
 # taken at 300 ps, its clock insertion and clock-to-output at WC.
 
-# Fill slot: the window's fill slot register. The tile writes themselves keep the unit budget.
+# Fill slot: the window's fill slot register. The tile writes come from the window port with
+# the input delay of bfec.sdc.
 set_input_delay -max 300 -clock core_clk [get_ports {i_fill_slot*}]
 
 # Reliability reads and data-plane accesses: the records part delivers them by 833 ps, the
@@ -13,8 +14,8 @@ set_input_delay -max 833 -clock core_clk [get_ports {i_rel_rd i_rel_lane* i_rmw_
 set_input_delay -max 300 -clock core_clk [get_ports {i_dr_slot* i_dr_row*}]
 set_input_delay -max 400 -clock core_clk [get_ports {i_dr_rd}]
 
-# Read buses: the records part and the drain keep the unit budget of 833 ps on these inputs,
-# so the macro outputs and the slot selects must be through by then.
+# Read buses: the records part and the drain take these inputs at 833 ps, the input delay of
+# bfec.sdc, so the macro outputs and the slot selects must be through by then.
 set_output_delay -max 1200 -clock core_clk [get_ports {o_rel_row* o_rel_col* o_dr_tiles*}]
 
 # HOLD AT THE INPUTS

@@ -11,18 +11,22 @@ set_input_delay -max 400 -clock core_clk [get_ports {i_busy i_tau* i_q_last*}]
 # Slot table: the window's slot table register, wired straight in
 set_input_delay -max 100 -clock core_clk [get_ports {i_slot_tab*}]
 
-# Stripe events and decoder results go straight into registers, so their senders keep the
-# unit budget.
-set_input_delay -max 1200 -clock core_clk [get_ports {i_stripe* i_dec_*}]
+# Stripe events: straight into registers, from the scheduler by 1,200 ps
+# (bfec_sc_win_sched.sdc)
+set_input_delay -max 1200 -clock core_clk [get_ports {i_stripe*}]
+
+# The component decoders are laid out alone with the budget between units, so their results
+# keep the input delay of bfec.sdc, as does the syndrome beside them from the window top's
+# delay register.
 
 # Commit bits: they leave the commit stages 300 ps before the edge (bfec_sc_win_commit.sdc).
 set_input_delay -max 1783 -clock core_clk [get_ports {i_commit*}]
 
-# The reliability planes keep the unit budget, and the block memory's own constraints deliver
-# them by then.
+# The reliability planes keep the input delay of bfec.sdc, 833 ps, and the block memory's own
+# constraints deliver them by then.
 
-# Feed and data-plane access: out by 833 ps, the unit budget at which the commit stages and the
-# block memory take them
+# Feed and data-plane access: out by 833 ps, where the commit stages (input delay of bfec.sdc)
+# and the block memory take them
 set_output_delay -max 1200 -clock core_clk [get_ports {o_feed* o_rmw_*}]
 
 # Reliability access: out by 733 ps, because the window top picks the slots of each lane on

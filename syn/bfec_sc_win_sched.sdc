@@ -2,9 +2,10 @@
 # Read after bfec.sdc when the scheduler is built alone. A neighbour's register output is
 # taken at 300 ps, its clock insertion and clock-to-output at WC.
 
-# Launch: the handoff's start strobe at the unit budget on the window port, then the gates of
-# the window top's launch. The launch context comes from registers of the window top through
-# its own selects, which keep the unit budget.
+# Launch: the handoff's start strobe, at 833 ps on the window port (733 ps out of the handoff
+# and 100 ps of wire), then the gates of the window top's launch. The launch context comes
+# from registers of the window top through its own selects, which keep the input delay of
+# bfec.sdc.
 set_input_delay -max 900 -clock core_clk [get_ports {i_start}]
 
 # Stale returns: the commit stages deliver them 300 ps before the edge
@@ -22,3 +23,5 @@ set_output_delay -max 1633 -clock core_clk [get_ports {o_busy o_tau* o_q_last*}]
 
 # Stripe events: straight into the records' event registers, which take them at 1,200 ps
 set_output_delay -max 833 -clock core_clk [get_ports {o_stripe*}]
+
+# The unreplayed event leaves the window for the register file with the budget of bfec.sdc.

@@ -15,14 +15,16 @@ set_input_delay -max 300 -clock core_clk [get_ports {i_dr_valid* i_dr_slot* i_dr
 # Row slot: the window's fill slot register
 set_input_delay -max 300 -clock core_clk [get_ports {i_rsyn_slot*}]
 
-# Column slot: the handoff's done strobe, which the unit budget puts at 833 ps on the window
-# port, then one select of the window top. The row and column syndromes themselves keep the
-# unit budget.
+# Column slot: the handoff's done strobe, which reaches the window port at 833 ps (733 ps out
+# of the handoff and 100 ps of wire), then one select of the window top. The row and column
+# syndromes themselves come from the window port with the input delay of bfec.sdc.
 set_input_delay -max 900 -clock core_clk [get_ports {i_csyn_slot*}]
 
-# Decoder inputs: the component decoders keep the unit budget of 833 ps on their inputs, so
-# the store delivers by then.
-set_output_delay -max 1200 -clock core_clk [get_ports {o_dec_valid* o_dec_syn*}]
+# Decoder inputs: the component decoders are laid out alone with the budget between units,
+# so the store delivers by 733 ps, as bfec.sdc sets.
+
+# Row hold flag: read only by a check in the window top, out by 1,200 ps
+set_output_delay -max 833 -clock core_clk [get_ports {o_row_held}]
 
 # Drain syndromes: straight into the drain's output registers. The path from the reads to
 # these outputs runs through the entry and slot selects, so it gets the rest of the cycle.

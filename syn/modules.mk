@@ -48,3 +48,11 @@ module_sdc_bfec_sc_win_rec := syn/bfec_sc_win_rec.sdc
 module_sdc_bfec_sc_win_sched := syn/bfec_sc_win_sched.sdc
 module_sdc_bfec_sc_win_syn := syn/bfec_sc_win_syn.sdc
 module_sdc_bfec_sc_win_track := syn/bfec_sc_win_track.sdc
+
+# PORTS OF BFEC_TOP
+# Read after the common constraints. Unit ports wired straight to a port of bfec_top keep the
+# budget of the neighbour outside the block, and so does bfec_top itself.
+module_sdc_bfec_regs := syn/bfec_regs.sdc
+module_sdc_bfec_rx_out := syn/bfec_rx_out.sdc
+module_sdc_bfec_tx := syn/bfec_tx.sdc
+module_sdc_bfec_top := syn/bfec_top.sdc
