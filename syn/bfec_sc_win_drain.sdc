@@ -5,10 +5,13 @@
 # into the output registers here
 set_input_delay -max 1933 -clock core_clk [get_ports {i_syn*}]
 
-# Reads: the store and the block memory take the read addresses at 300 ps, straight from the
+# Reads: the store and the block memory take the read addresses at 350 ps, straight from the
 # read and output stage registers. The memory read strobe passes an AND of the read stage
 # first and has 400 ps.
-set_output_delay -max 1733 -clock core_clk [get_ports {o_mem_slot* o_mem_row* o_syn_*}]
+# The drain's clock reaches these registers about 200 ps after the edge at WC, and with the
+# clock-to-output and the port buffer they leave at about 340 ps, not the 300 ps that the
+# other parts take for a neighbour's register.
+set_output_delay -max 1683 -clock core_clk [get_ports {o_mem_slot* o_mem_row* o_syn_*}]
 set_output_delay -max 1633 -clock core_clk [get_ports {o_mem_rd}]
 
 # The drained rows leave the window for the outer decoder and the output stage with the

@@ -10,8 +10,9 @@ set_input_delay -max 300 -clock core_clk [get_ports {i_fill_slot*}]
 # reads by 733 ps ahead of the window top's slot select
 set_input_delay -max 833 -clock core_clk [get_ports {i_rel_rd i_rel_lane* i_rmw_*}]
 
-# Drain reads: the drain's read stage registers, and for the strobe the AND behind them
-set_input_delay -max 300 -clock core_clk [get_ports {i_dr_slot* i_dr_row*}]
+# Drain reads: the drain's read stage registers, which its layout delivers by 350 ps
+# (bfec_sc_win_drain.sdc), and for the strobe the AND behind them
+set_input_delay -max 350 -clock core_clk [get_ports {i_dr_slot* i_dr_row*}]
 set_input_delay -max 400 -clock core_clk [get_ports {i_dr_rd}]
 
 # Read buses: the records part and the drain take these inputs at 833 ps, the input delay of

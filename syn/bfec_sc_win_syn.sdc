@@ -6,11 +6,10 @@
 # selected by the issue offset
 set_input_delay -max 300 -clock core_clk [get_ports {i_rd_valid* i_rd_slot* i_rd_code*}]
 
-# Delta writes: the delta queues' head registers, wired out
-set_input_delay -max 300 -clock core_clk [get_ports {i_dq_wr*}]
-
-# Drain reads: the drain's output stage registers, wired out
-set_input_delay -max 300 -clock core_clk [get_ports {i_dr_valid* i_dr_slot* i_dr_pair*}]
+# Delta writes and drain reads: the head registers of the delta queues and the output stage
+# registers of the drain, wired out. Both parts deliver them by 350 ps, because their clock
+# trees are slower than the 300 ps rule allows.
+set_input_delay -max 350 -clock core_clk [get_ports {i_dq_wr* i_dr_valid* i_dr_slot* i_dr_pair*}]
 
 # Row slot: the window's fill slot register
 set_input_delay -max 300 -clock core_clk [get_ports {i_rsyn_slot*}]
