@@ -21,6 +21,11 @@ module_layout_bfec_sc_win_rec := PLACE_PINS_ARGS='-min_distance 1 -min_distance_
 module_layout_bfec_handoff := PLACE_PINS_ARGS='-min_distance 1 -min_distance_in_tracks' \
   CORE_UTILIZATION=35
 
+# The output stage routed with congestion at 45% utilization between its eight memory macros,
+# where 4,233 nets crossed a channel of 3,663 tracks. A core at 40% and a wider halo give the
+# channels more room.
+module_layout_bfec_rx_out := CORE_UTILIZATION=40 MACRO_PLACE_HALO='4 4'
+
 # Drain inputs arrive behind the window's clock tree, not at the ideal edge (the file says why).
 module_sdc_bfec_sc_win_drain := syn/bfec_sc_win_drain.sdc
 
