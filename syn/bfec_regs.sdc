@@ -9,3 +9,7 @@ set_output_delay -max 833 -clock core_clk [get_ports {o_pready o_prdata* o_pslve
 # setup instead of a unit's 1,200 ps. The 733 ps of the unit budget cannot be met, because
 # the APB inputs arrive at 833 ps.
 set_output_delay -max 150 -clock core_clk [get_ports {o_rx_en_nxt}]
+
+# The handoff takes the configuration with a minimum input delay of 180 ps
+# (bfec_handoff.sdc), so it holds until then.
+set_output_delay -min -170 -clock core_clk [get_ports {o_rx_cfg*}]

@@ -61,3 +61,10 @@ module_sdc_bfec_regs := syn/bfec_regs.sdc
 module_sdc_bfec_rx_out := syn/bfec_rx_out.sdc
 module_sdc_bfec_tx := syn/bfec_tx.sdc
 module_sdc_bfec_top := syn/bfec_top.sdc
+
+# MINIMUM DELAYS BETWEEN UNITS
+# The handoff takes its data inputs at 180 ps at the earliest, and its drivers hold their
+# outputs until then.
+module_sdc_bfec_handoff := syn/bfec_handoff.sdc
+module_sdc_bfec_ldpc_dec := syn/bfec_ldpc_dec.sdc
+module_sdc_bfec_framer := syn/bfec_framer.sdc
