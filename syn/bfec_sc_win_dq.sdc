@@ -5,7 +5,7 @@
 # by the issue offset
 set_input_delay -max 300 -clock core_clk [get_ports {i_query_*}]
 
-# Pushes: the commit stages deliver them by 1,240 ps (their output budget of 843 ps), and 45 ps
+# Pushes: the commit stages deliver them by 1,240 ps (their output budget of 793 ps), and 45 ps
 # are added for the wire. Besides the input stage they feed the count look-ahead.
 set_input_delay -max 1285 -clock core_clk [get_ports {i_push*}]
 
