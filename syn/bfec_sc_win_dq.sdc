@@ -9,13 +9,16 @@ set_input_delay -max 300 -clock core_clk [get_ports {i_query_*}]
 # are added for the wire. Besides the input stage they feed the count look-ahead.
 set_input_delay -max 1285 -clock core_clk [get_ports {i_push*}]
 
-# Query hits: the tracker needs them by 1,300 ps for its stale bits (bfec_sc_win_track.sdc)
-set_output_delay -max 733 -clock core_clk [get_ports {o_query_hit*}]
+# Query hits: the tracker's budget takes them at 1,300 ps (bfec_sc_win_track.sdc), and its
+# layout accepts them until 1,329 ps. The compare of the issue against every queued entry
+# reached 1,313 ps on this part's layout, so the hits leave by 1,320 ps and this pair is
+# closed by the routed figures of both parts.
+set_output_delay -max 713 -clock core_clk [get_ports {o_query_hit*}]
 
-# Head entries: straight from the queue registers, taken by the store at 350 ps. The drain's
-# layout showed that a register of a part with about 200 ps of clock insertion at WC leaves
-# at about 340 ps with its port buffer, so the 300 ps rule of the other parts is not used here.
-set_output_delay -max 1683 -clock core_clk [get_ports {o_wr*}]
+# Head entries: from the queue registers through the head select, taken by the store at
+# 500 ps. The part's clock reaches the queue registers about 255 ps after the edge at WC, and
+# its layout delivered the heads at 456 ps.
+set_output_delay -max 1533 -clock core_clk [get_ports {o_wr*}]
 
 # Count of this cycle: read only by a check in the window top, out by 1,200 ps. The pattern
 # also takes the count of the next cycle, which the line below sets again.

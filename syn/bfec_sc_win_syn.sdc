@@ -6,10 +6,11 @@
 # selected by the issue offset
 set_input_delay -max 300 -clock core_clk [get_ports {i_rd_valid* i_rd_slot* i_rd_code*}]
 
-# Delta writes and drain reads: the head registers of the delta queues and the output stage
-# registers of the drain, wired out. Both parts deliver them by 350 ps, because their clock
-# trees are slower than the 300 ps rule allows.
-set_input_delay -max 350 -clock core_clk [get_ports {i_dq_wr* i_dr_valid* i_dr_slot* i_dr_pair*}]
+# Drain reads: the drain's output stage registers, wired out, by 350 ps (bfec_sc_win_drain.sdc)
+set_input_delay -max 350 -clock core_clk [get_ports {i_dr_valid* i_dr_slot* i_dr_pair*}]
+
+# Delta writes: the delta queues' heads, by 500 ps (bfec_sc_win_dq.sdc)
+set_input_delay -max 500 -clock core_clk [get_ports {i_dq_wr*}]
 
 # Row slot: the window's fill slot register
 set_input_delay -max 300 -clock core_clk [get_ports {i_rsyn_slot*}]
