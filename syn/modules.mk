@@ -26,6 +26,11 @@ module_layout_bfec_handoff := PLACE_PINS_ARGS='-min_distance 1 -min_distance_in_
 # channels more room.
 module_layout_bfec_rx_out := CORE_UTILIZATION=40 MACRO_PLACE_HALO='4 4'
 
+# The framer's LLR delay line has register-to-register paths of almost no delay on a clock
+# tree of 245 to 290 ps at BC, and one missed hold by 0.3 ps after routing with the common
+# margin of 10 ps. Repair aims at 20 ps here.
+module_layout_bfec_framer := HOLD_SLACK_MARGIN=20
+
 # Drain inputs arrive behind the window's clock tree, not at the ideal edge (the file says why).
 module_sdc_bfec_sc_win_drain := syn/bfec_sc_win_drain.sdc
 
