@@ -1,14 +1,14 @@
 # WINDOW PORT BUDGETS
 # Read after bfec.sdc when the tracker is built alone. The query path leaves the commit stages'
 # query registers and returns into their stale registers, so both ends come from the commit
-# stages' own layout, timed in its clock: the queries leave at 1,071 ps at WC and the stale bits
-# must be in by 1,791 ps, which leaves this part 720 ps.
+# stages' own layout, timed in its clock: the queries leave at 1,056 ps at WC and the stale bits
+# must be in by 1,828 ps, which leaves this part 772 ps.
 
 # Queries: the commit stages' query registers, wired out with no logic
-set_input_delay -max 1071 -clock core_clk [get_ports {i_query_*}]
+set_input_delay -max 1060 -clock core_clk [get_ports {i_query_*}]
 
 # Stale bits: one OR into the commit stages' stale registers
-set_output_delay -max 242 -clock core_clk [get_ports {o_query_bit*}]
+set_output_delay -max 210 -clock core_clk [get_ports {o_query_bit*}]
 
 # Slot table and issues: the window's slot table register and the scheduler's issue register,
 # wired straight in
