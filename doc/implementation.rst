@@ -8,7 +8,9 @@ Every figure here was measured by the make target named beside it, on a machine 
 Constraints
 -----------
 
-One file, ``syn/bfec.sdc``, constrains the whole design and every unit taken alone. It names no port of a particular unit, so it applies unchanged to each top.
+``syn/bfec.sdc`` constrains the whole design and every unit taken alone. It names no port of a particular unit, so it applies unchanged to each top. A unit or part that needs more names its own file in ``syn/modules.mk`` (``module_sdc_<block>``), which synthesis and layout read after the common one.
+
+A path between two units has the period less the setup uncertainty, 2,033 ps at the slow corner. The driving unit gets 733 ps, the wire between the units 100 ps, and the receiving unit 1,200 ps from an input that arrives at 833 ps. Unit boundaries are registered almost everywhere, so the driver's share is a clock-to-output and a buffer chain. The ports of ``bfec_top`` face the neighbour outside the block, which keeps 40% of the period on its side, and the unit ports wired straight to them keep that budget.
 
 .. list-table::
    :header-rows: 1
@@ -20,13 +22,55 @@ One file, ``syn/bfec.sdc``, constrains the whole design and every unit taken alo
    * - clock uncertainty
      - 50 ps for setup, 10 ps for hold
    * - input delay, every input but ``i_clk`` (``i_rst_n`` included)
-     - maximum 833.2 ps (40% of the period), minimum 20 ps
-   * - output delay, every output
-     - maximum 833.2 ps, minimum 20 ps
+     - maximum 833 ps, minimum 20 ps (180 ps on the data inputs of ``bfec_handoff``)
+   * - output delay of a port that meets another unit or a register of ``bfec_top``
+     - maximum 1,300 ps (out by 733 ps), minimum -10 ps (-170 ps on the outputs that feed ``bfec_handoff``)
+   * - output delay of a port of ``bfec_top``, or of a unit port wired straight to one
+     - maximum 833 ps (out by 1,200 ps), minimum -10 ps
+   * - driving cell of every input but ``i_clk``
+     - ``BUFx2_ASAP7_75t_R`` (output ``Y``)
+   * - load on every output
+     - 5 fF, three buffer inputs of about 0.5 fF and 20 um of wire at 0.17 fF/um
    * - timing exceptions
      - none
 
-The port budget assumes that the neighbouring unit launches or captures on the same clock and keeps 40% of the period on its side. A path from an input straight to an output therefore has 20% of the period, less the uncertainty. Jitter is charged to setup only, because launch and capture of a hold check are the same edge. The 10 ps of hold uncertainty covers skew that the extraction misses.
+Synthesis reads the driving cell and the load without a warning, and the router carries both into the constraints of every stage, so its path reports show them at every port. In the layout of ``bfec_regs`` the input ``i_pwrite`` has a slew of 14.9 ps at WC and 7.2 ps at BC, so each corner takes the buffer of its own library, and the port buffer of ``o_irq`` drives 6.3 fF, the 5 fF and the wire to the pin.
+
+The minimum delays make the two sides of a hold check agree. A receiver takes its inputs to change no earlier than 20 ps after the edge, and the hold check at a driver's output adds the 10 ps of hold uncertainty to the -10 ps, so every output must hold until 20 ps. Jitter is charged to setup only, because launch and capture of a hold check are the same edge. The 10 ps of hold uncertainty covers skew that the extraction misses.
+
+The ports that face the outside are those of the AXI4-Stream, line, APB and interrupt interfaces. The LLR input and the receive resets pass registers of ``bfec_top`` first, so the framer and the other receive units see the budget between units on every port.
+
+.. list-table:: Unit ports with the outside budget
+   :header-rows: 1
+
+   * - Block
+     - Outputs at 833 ps
+     - Other outputs
+     - File
+   * - ``bfec_regs``
+     - ``o_pready``, ``o_prdata``, ``o_pslverr``, ``o_irq``
+     - ``o_rx_en_nxt`` at 150 ps
+     - ``syn/bfec_regs.sdc``
+   * - ``bfec_tx``
+     - ``o_tx_tready``, ``o_line_valid``, ``o_line_bits``
+     -
+     - ``syn/bfec_tx.sdc``
+   * - ``bfec_rx_out``
+     - ``o_tdata``, ``o_tkeep``, ``o_tlast``, ``o_tuser``
+     - ``o_tvalid`` at 933 ps
+     - ``syn/bfec_rx_out.sdc``
+   * - ``bfec_top``
+     - every output
+     -
+     - ``syn/bfec_top.sdc``
+
+The inputs of these interfaces (``i_rst_n`` among them, which also reaches ``bfec_rx_out`` as ``i_ram_en``) have 833 ps like every other input, so they need no line of their own. The next RX_EN of the register file runs from the APB inputs, at 833 ps, straight into the register ``out_rx_en_r`` of ``bfec_top``, so it could never leave by 733 ps. It gets an output delay of 150 ps, for the wire and that register's setup. The AXI4-Stream valid passes an AND with the output stage's reset copy in ``bfec_top`` on its way to ``o_rx_tvalid``, so it leaves 100 ps before the other outputs of that port.
+
+The handoff's data inputs have a minimum delay of 180 ps instead (``syn/bfec_handoff.sdc``), its own earliest clock insertion at BC (203 ps) less 20 ps for skew, the rule of the window parts. With 20 ps, hold repair put so many buffers in front of the correction count's adder tree that the tree missed setup at WC. The units that drive these inputs hold their outputs until then with a minimum output delay of -170 ps: the inner decoder (``syn/bfec_ldpc_dec.sdc``), the framer's LLR words (``syn/bfec_framer.sdc``) and the register file's configuration (``syn/bfec_regs.sdc``). The handoff's reset copy comes from a register of ``bfec_top`` and keeps 20 ps.
+
+Inside the window the ports between parts have budgets of their own in ``syn/bfec_sc_win_*.sdc`` (see Crossings inside the window). The parts' ports that meet the window's own ports take the budget between units, and so do those that meet the component decoders, which sit inside the window and are laid out alone as ``bfec_bch_dec``. Every input of a window part also has a minimum delay taken from the clock insertion of the parts, because each is launched by a register on the window's clock tree. The outputs of the parts are held to 20 ps only, so these minimums rest on the clock insertion of the driving part, not on its constraints.
+
+The synthesis figures below were taken with the earlier budget of 833 ps of output delay, no driving cell and no load. The layouts were made with the budgets above.
 
 Synthesis
 ---------
@@ -40,7 +84,7 @@ Two slacks are given for each unit:
 
 On the units that were routed (see Layout), the routed slack at the slow corner was better than the estimate. The ideal-clock slack was pessimistic for ``bfec_regs``, ``bfec_bch_dec`` and ``bfec_outer_dec`` but optimistic for ``bfec_rx_out`` at ``cf9b300`` (125 ps before layout, 67 ps after), so it bounds nothing either way. It still ranks the paths that need attention.
 
-The table describes the RTL of commit ``325ef47`` and was built by ``make synth``, which runs ``make synth-<unit>`` for every unit (see Full design for which netlists each run rebuilt). The five largest units ran one after another with ``SYN_THREADS=8``, and the smaller ones beside them with 2 threads, while other simulations kept the machine at a load of 13 to 51. ``bfec_regs`` and ``bfec_handoff`` changed after ``202d781`` and were synthesized again, the handoff with 8 threads. The row of ``bfec_framer`` describes ``d5d0657``, where the input word register loads in every cycle and the configuration copies have no reset (see Layout). It was synthesized with ``SYN_THREADS=6`` while simulations of other work kept the machine at a load of 25 to 46. The register that held the previous word's signs now loads on the same valid bit as the first stage of the delay line and holds the same bits, so synthesis merged the two and the unit has 1,152 registers fewer than at ``325ef47``. The netlists of ``bfec_bch_dec`` and ``bfec_outer_dec`` were kept from the build of ``cf9b300``, because none of their sources has changed since then except a comment in ``syn/bfec.sdc`` and constants of ``bfec_pkg`` that they do not read. Their times are those of that build. For the layouts of ``48fc047``, ``bfec_regs``, ``bfec_bch_dec``, ``bfec_outer_dec`` and ``bfec_handoff`` were synthesized again (``make synth-<unit>``), and each netlist came out byte for byte equal to the one the table describes.
+The table describes the RTL of commit ``325ef47`` and was built by ``make synth``, which runs ``make synth-<unit>`` for every unit (see Full design for which netlists each run rebuilt). The five largest units ran one after another with ``SYN_THREADS=8``, and the smaller ones beside them with 2 threads, while other simulations kept the machine at a load of 13 to 51. ``bfec_regs`` and ``bfec_handoff`` changed after ``202d781`` and were synthesized again, the handoff with 8 threads. The row of ``bfec_framer`` describes ``d5d0657``, where the input word register loads in every cycle and the configuration copies have no reset (see ``doc/arch/framer.rst``). It was synthesized with ``SYN_THREADS=6`` while simulations of other work kept the machine at a load of 25 to 46. The register that held the previous word's signs now loads on the same valid bit as the first stage of the delay line and holds the same bits, so synthesis merged the two and the unit has 1,152 registers fewer than at ``325ef47``. The netlists of ``bfec_bch_dec`` and ``bfec_outer_dec`` were kept from the build of ``cf9b300``, because none of their sources has changed since then except a comment in ``syn/bfec.sdc`` and constants of ``bfec_pkg`` that they do not read. Their times are those of that build. For the layouts of ``48fc047``, ``bfec_regs``, ``bfec_bch_dec``, ``bfec_outer_dec`` and ``bfec_handoff`` were synthesized again (``make synth-<unit>``), and each netlist came out byte for byte equal to the one the table describes.
 
 .. list-table:: Synthesis at the slow corner (``make synth-<unit>``, commit ``325ef47``)
    :header-rows: 1
@@ -510,7 +554,7 @@ The inner decoder's sub-module tops (``bfec_ldpc_cnu``, ``bfec_ldpc_layer`` with
 Layout
 ------
 
-``make pnr-<unit>`` synthesizes the unit, copies the netlist and constraints into the flow's results folder, and runs the stock flow from floorplan to the final report with ``syn/config.mk``. It then times both corners on the extracted wires with ``syn/report_corners.tcl``, and fails if any slack is negative, any signal net is left without wires, or the router reports a DRC violation. Each unit is laid out alone, whole, in ``build/pnr/<unit>``. ``make pnr`` takes ``bfec_regs`` and ``bfec_bch_dec``, the two units under 40,000 cells.
+``make pnr-<unit>`` synthesizes the unit, copies the netlist and constraints into the flow's results folder, and runs the stock flow from floorplan to the final report with ``syn/config.mk``. It then times both corners on the extracted wires with ``syn/report_corners.tcl``, and fails if any slack is negative, any signal net is left without wires, or the router reports a DRC violation. In the same target the routed netlist is proved equal to its RTL (see Equivalence) and the reset check runs on it (see Reset check). Each unit is laid out alone, whole, in ``build/pnr/<unit>``, and ``make pnr-<module>`` does the same for a sub-module of ``syn/modules.mk``. ``make pnr`` runs every one of them in turn.
 
 The flow settings are:
 
@@ -519,532 +563,568 @@ The flow settings are:
 - macro halo 2 um, and ``GDS_ALLOW_EMPTY = fake.*`` because the fakeram GDS is empty,
 - hold repair to a margin of 10 ps and setup repair to 0 ps.
 
-.. list-table:: Routed results (``make pnr-<unit>``)
+A few blocks have pins for which a core at 45% utilization has too few positions, and ``syn/modules.mk`` gives them their own settings. The window parts and the inner decoder's sub-modules place their pins on every routing track. ``bfec_handoff`` (24,404 pins) does so on a core at 35% utilization, and ``bfec_sc_win_rec`` (35,473 pins) on a core at 9%.
+
+Every block in the tables below was laid out with the constraints of this document at the commit named. The large units ran one at a time with ``PNR_CORES=4``, and the small units and sub-modules one at a time beside them with ``PNR_CORES=2``, on a machine of 8 cores and 24 GB that simulations of other work shared. ``bfec_rx_out`` lays out on a core at 40% utilization with a macro halo of 4 um, and ``bfec_framer`` repairs hold to a margin of 20 ps (``syn/modules.mk``).
+
+.. list-table:: Routed units (``make pnr-<unit>``)
    :header-rows: 1
 
-   * - Unit
+   * - Block
      - Commit
-     - Die (um)
-     - Instances
-     - Signal nets
-     - Unrouted
-     - DRC
+     - Cells
      - WC setup (ps)
      - WC hold (ps)
      - BC setup (ps)
      - BC hold (ps)
-   * - ``bfec_regs``
-     - ``48fc047``
-     - 40.8 x 40.8
-     - 10,842
-     - 5,310
-     - 0
-     - 0
-     - 144.5
-     - 50.0
-     - 261.9
-     - 15.8
-   * - ``bfec_bch_dec``
-     - ``48fc047``
-     - 68.3 x 68.3
-     - 37,379
-     - 17,824
-     - 0
-     - 0
-     - 841.4
-     - 71.9
-     - 1,043.1
-     - 26.3
-   * - ``bfec_outer_dec``
-     - ``48fc047``
-     - 145.6 x 145.6
-     - 165,810
-     - 74,903
-     - 0
-     - 0
-     - 305.4
-     - 43.1
-     - 794.7
-     - 13.4
-   * - ``bfec_rx_out``
-     - ``202d781``
-     - 320.2 x 320.2
-     - 474,524
-     - 202,004
-     - 0
-     - 0
-     - 103.4
-     - 65.2
-     - 734.8
-     - 9.6
-   * - ``bfec_tx``
-     - ``69cb6d3``
-     - 319.2 x 319.2
-     - 761,523
-     - 373,165
-     - 0
-     - 0
-     - 41.4
-     - 47.1
-     - 214.0
-     - 13.9
-   * - ``bfec_handoff``
-     - ``48fc047``
-     - 383.4 x 383.4
-     - 1,049,838
-     - 493,438
-     - 0
-     - 0
-     - 44.7
-     - 35.0
-     - 691.9
-     - 10.3
-   * - ``bfec_framer``
-     - ``d5d0657``
-     - 429.2 x 429.2
-     - 1,523,646
-     - 899,864
-     - 0
-     - 0
-     - 47.3
-     - 49.3
-     - 660.3
-     - 9.5
-
-Instances include tap, fill and decap cells and the buffers that repair adds. The total negative slack was 0 at both corners for every unit in the table.
-
-The rows of ``48fc047`` come from one round of ``make pnr-<unit>`` with ``PNR_CORES=6``. ``bfec_handoff`` ran in the large lane, and the three small units ran one after another beside it, while simulations of other work kept the machine at a load of 10 to 52. Each of the four met setup and hold at both corners with no unrouted net and no router DRC violation, and in the same run its routed netlist was proved equal to its RTL and left reset with every control output known. ``bfec_bch_dec`` and ``bfec_outer_dec`` were routed from the same netlists as in their earlier layouts, and the router gave the same slacks to the tenth of a picosecond.
-
-.. list-table:: Run times of the layouts of ``48fc047`` and ``69cb6d3`` (``make pnr-<unit>``)
-   :header-rows: 1
-
-   * - Unit
-     - ``PNR_CORES``
-     - Floorplan to corner report
+     - Unrouted nets
+     - DRC
+     - Equivalence
+     - Reset check
+     - Layout
      - Whole target
-     - Peak memory of the layout
-     - Hold buffers (clock tree, global route)
+     - Peak memory
+     - ``PNR_CORES``
    * - ``bfec_regs``
-     - 6
-     - 2 min 3 s
-     - 2 min 12 s
-     - 0.4 GB
-     - 371, 39
+     - ``33be0ed``
+     - 5,364
+     - 251.4
+     - 46.6
+     - 311.0
+     - 13.6
+     - 0
+     - 0
+     - proved
+     - passed
+     - 12 s
+     - 31 s
+     - 0.4 GiB
+     - 2
    * - ``bfec_bch_dec``
-     - 6
-     - 4 min 46 s
-     - 11 min 12 s
-     - 0.5 GB
-     - 118, 50
+     - ``7ecf8c4``
+     - 17,834
+     - 507.0
+     - 70.4
+     - 614.3
+     - 26.0
+     - 0
+     - 0
+     - proved
+     - passed
+     - 56 s
+     - 3 min 18 s
+     - 0.5 GiB
+     - 2
    * - ``bfec_outer_dec``
-     - 6
-     - 11 min 20 s
-     - 12 min 53 s
-     - 1.3 GB
-     - 117, 121
-   * - ``bfec_handoff``
-     - 6
-     - 30 min 18 s
-     - 34 min 46 s
-     - 6.1 GB (6,099,612 kB)
-     - 37,074, 6,139
+     - ``820c192``
+     - 73,561
+     - 197.2
+     - 40.9
+     - 543.6
+     - 10.9
+     - 0
+     - 0
+     - proved
+     - passed
+     - 3 min 38 s
+     - 5 min 8 s
+     - 1.2 GiB
+     - 2
+   * - ``bfec_rx_out``
+     - ``a6ec16c``
+     - 197,061
+     - 167.5
+     - 53.4
+     - 453.7
+     - 13.9
+     - 0
+     - 0
+     - proved
+     - passed
+     - 7 min 37 s
+     - 9 min 54 s
+     - 3.4 GiB
+     - 4
    * - ``bfec_tx``
-     - 8
-     - 17 min 17 s
-     - 21 min 14 s
-     - 5.6 GB (5,614,764 kB)
-     - 18,502, 8,342
+     - ``7ecf8c4``
+     - 373,574
+     - 79.2
+     - 54.1
+     - 218.8
+     - 17.0
+     - 0
+     - 0
+     - proved
+     - passed
+     - 10 min 43 s
+     - 16 min 25 s
+     - 4.6 GiB
+     - 4
+   * - ``bfec_handoff``
+     - ``96ebc98``
+     - 457,073
+     - 61.4
+     - 43.0
+     - 378.5
+     - 13.0
+     - 0
+     - 0
+     - proved
+     - passed
+     - 10 min 31 s
+     - 13 min 31 s
+     - 5.9 GiB
+     - 4
+   * - ``bfec_framer``
+     - ``09ff7d1``
+     - 762,581
+     - 18.8
+     - 46.9
+     - 306.9
+     - 5.3
+     - 0
+     - 0
+     - no verdict, stopped
+     - passed
+     - 18 min 49 s
+     - 29 min 37 s, equivalence stopped
+     - 9.3 GiB
+     - 4
 
-The whole target includes the equivalence check and the reset check, and for the handoff and the transmit path their synthesis (1 min 2 s with ``SYN_THREADS=6`` and 1 min 19 s with 8). The three small units had been synthesized by ``make synth-<unit>`` just before. The equivalence check of ``bfec_bch_dec`` took 6 min 20 s at a load of about 50, against 1 min 38 s at ``cf9b300``.
-
-``bfec_handoff`` is laid out with its own settings from ``syn/modules.mk``, a core at 35% utilization and pins on every track. Its first attempt, at ``202d781``, stopped at pin placement, because 24,404 pins do not fit the 14,052 positions that a core at 45% utilization has at every second track. Hold repair found 2,672 endpoints short at the clock tree stage and inserted 37,074 buffers, then 1,268 after global route with 6,139 buffers. The global route first overflowed on 6,465 tracks and ended with one track over on one edge. Detailed routing, where the layout peaked, finished with no violation. The worst setup path at the slow corner keeps 44.7 ps. It runs from the input ``i_cw[671]`` into the adder tree of the correction count (``u_corr.leaf_r[27]``), and 25 of its cells are hold buffers (911 ps), because the clock reaches that register 348 ps after the ideal edge while the input's minimum delay of 20 ps is taken from the ideal edge. The framer keeps its late inputs off such paths in the RTL (below). The routed netlist has 477,293 cells without tap and fill cells.
-
-``bfec_tx`` was laid out at ``69cb6d3``, whose transmit sources are those of ``48fc047``, with ``PNR_CORES=8`` at a load of 4 to 12, after the other layouts had ended. The first start stopped at the end of clock tree synthesis, when the disk was full for a moment, and the second started again from an empty folder. Synthesis gave the netlist of ``325ef47`` byte for byte (1 min 19 s). Hold repair found 2,137 endpoints short at the clock tree stage and inserted 18,502 buffers, then 2,062 after global route with 8,342 buffers. The global route first overflowed on 34,095 tracks and ended with 1,845 edges over their adjusted capacity, each with free tracks left. Detailed routing, where the layout peaked, finished with no violation. The worst setup path at the slow corner keeps 41.4 ps and runs from ``i_tx_en`` straight to ``o_line_valid``, a path that the port budgets leave 20% of the period. The earlier layout, at ``cf9b300`` or earlier and before the path resets were registered (``c65801d``), took 55 min 27 s with ``PNR_CORES=6`` at a load of 40 to 80 and peaked at 5.4 GB.
-
-``bfec_rx_out`` took 18 min 11 s from floorplan to the corner report at ``202d781`` with ``PNR_CORES=8``, and peaked at 3.1 GB. Its routed netlist was proved equal to its RTL and passed the reset check in the same run of ``make pnr-bfec_rx_out`` (22 min 13 s in all). Its fast-corner hold slack (9.6 ps) is below the 10 ps margin that hold repair aims at but not negative, so the layout passes. ``make pnr`` (both small units with synthesis and equivalence) took 6 min 51 s at ``cf9b300``.
-
-``bfec_framer`` meets setup and hold at both corners at ``d5d0657``, where the input word register loads in every cycle and the configuration copies have no reset. The first keeps ``i_valid`` off the 5,760 enables of that register and the second keeps ``i_rst_n`` off the copies, and both inputs arrive behind hold buffers (see ``doc/arch/framer.rst``). Hold repair inserted 117,618 buffers at the clock tree stage and 21,474 after global routing. The worst setup path at the slow corner runs between registers, from the input word register ``word_r`` into the correlator's segment counts (``u_corr.seg_count_r``). The worst hold path at the fast corner lies in the LLR delay line (``delay_r[3]`` to ``delay_r[4]``), and its 9.5 ps are below the 10 ps margin that repair aims at but not negative. The layout ran with ``PNR_CORES=6`` while simulations of other work kept the machine at a load of about 20 to 45. The routed netlist has not been proved equal to its RTL, because the equivalence check in the same run ended at its wall budget without a verdict.
-
-.. list-table:: ``bfec_framer`` at ``d5d0657``
-   :header-rows: 1
-
-   * - Figure
-     - Result
-     - Make target
-   * - netlist
-     - 567,672 cells, estimate 115 ps
-     - ``make synth-bfec_framer``
-   * - setup at WC, worst and total
-     - 47.3 ps, 0 ps
-     - ``make pnr-bfec_framer``
-   * - hold at WC
-     - 49.3 ps
-     - ``make pnr-bfec_framer``
-   * - setup at BC
-     - 660.3 ps
-     - ``make pnr-bfec_framer``
-   * - hold at BC, worst and total
-     - 9.5 ps, 0 ps
-     - ``make pnr-bfec_framer``
-   * - unrouted nets, router DRC violations
-     - 0 of 899,864, 0
-     - ``make pnr-bfec_framer``
-   * - time from netlist to corner report
-     - 58 min 29 s
-     - ``make pnr-bfec_framer``
-   * - peak memory
-     - 9.3 GiB (9,746,532 kB), in detailed routing
-     - ``make pnr-bfec_framer``
-   * - equivalence of the routed netlist with the RTL
-     - no verdict: the wall budget of 3,600 s ran out (exit 2), at up to 14.7 GB
-     - ``make pnr-bfec_framer``
-   * - reset check of the routed netlist
-     - pass, 33 checks, 5 s, 0.9 GB
-     - ``make gls-reset-routed-bfec_framer``
-
-``bfec_outer_dec``, ``bfec_rx_out``, ``bfec_tx``, ``bfec_handoff`` and ``bfec_framer`` are past 40,000 cells and were laid out whole from the same config and constraints, by ``make pnr-<unit>``. They are not part of ``make pnr``.
-
-Sub-modules are laid out by ``make pnr-<module>`` with the same config and constraints. The window parts and the inner decoder's sub-modules place their pins on every routing track (``PLACE_PINS_ARGS`` in ``syn/modules.mk``), because the first attempt at ``bfec_sc_win_drain`` stopped at pin placement with 9,389 pins for 6,036 positions.
 
 .. list-table:: Routed sub-modules (``make pnr-<module>``)
    :header-rows: 1
 
-   * - Module
-     - Size
+   * - Block
      - Commit
-     - Die (um)
-     - Instances
-     - Signal nets
-     - Unrouted
-     - DRC
+     - Cells
      - WC setup (ps)
      - WC hold (ps)
      - BC setup (ps)
      - BC hold (ps)
-     - Time
-     - Peak memory (GB)
+     - Unrouted nets
+     - DRC
+     - Equivalence
+     - Reset check
+     - Layout
+     - Whole target
+     - Peak memory
      - ``PNR_CORES``
-   * - ``bfec_sc_win_drain``
-     - full
-     - ``cf9b300``
-     - 146.4 x 146.4
-     - 189,364
-     - 126,051
-     - 0
-     - 0
-     - 578.2
-     - -52.8
-     - 895.1
-     - -53.1
-     - 36 min 42 s
-     - not recorded
-     - not recorded
-   * - ``bfec_sc_win_drain``, second attempt
-     - full, ``syn/bfec_sc_win_drain.sdc``
-     - ``a83832a``
-     - 146.4 x 146.4
-     - 174,414
-     - 90,689
-     - 0
-     - 0
-     - 662.7
-     - 44.5
-     - 897.0
-     - 18.5
-     - 3 min 51 s with synthesis and equivalence
-     - 2.0
-     - 8
    * - ``bfec_sc_win_sched``
-     - full
-     - ``48fc047``
-     - 47.2 x 47.2
-     - 15,132
-     - 6,912
+     - ``72238a2``
+     - 6,852
+     - 7.6
+     - 76.4
+     - 127.8
+     - 29.8
      - 0
      - 0
-     - 153.9
-     - 68.6
-     - 699.8
-     - 27.7
-     - 1 min 42 s with synthesis and equivalence
-     - 0.43
-     - 6
-   * - ``bfec_sc_win_dq``
-     - full, ``syn/bfec_sc_win_dq.sdc`` with a minimum input delay of 120 ps
-     - ``edc7dec``
-     - 180.4 x 180.4
-     - 287,531
-     - 176,157
+     - proved
+     - passed
+     - 33 s
+     - 1 min 9 s
+     - 0.4 GiB
+     - 2
+   * - ``bfec_sc_win_rec``
+     - ``33be0ed``
+     - 196,550
+     - 73.2
+     - 46.0
+     - 186.5
+     - 18.2
      - 0
      - 0
-     - 493.2
-     - 64.4
-     - 865.8
-     - 33.9
-     - 9 min 6 s with equivalence
-     - 2.4
-     - 6
+     - proved
+     - passed
+     - 7 min 17 s
+     - 10 min 49 s in two runs
+     - 3.8 GiB
+     - 2
    * - ``bfec_sc_win_commit``
-     - full, ``syn/bfec_sc_win_commit.sdc``
-     - ``93df988``
-     - 279.8 x 279.8
-     - 684,882
-     - 336,696
+     - ``1c85530``
+     - 337,639
+     - 58.4
+     - 28.2
+     - 225.6
+     - 10.6
      - 0
      - 0
-     - 24.4
-     - 35.7
-     - 257.1
-     - 10.8
-     - 28 min 24 s with synthesis and equivalence
-     - 5.1
-     - 3
+     - proved
+     - passed
+     - 12 min 7 s
+     - 14 min 55 s
+     - 4.7 GiB
+     - 2
    * - ``bfec_sc_win_track``
-     - full, ``syn/bfec_sc_win_track.sdc`` with the unit minimum delay
-     - ``346debc``
-     - 188.8 x 188.8
-     - 355,344
-     - 173,633
+     - ``72238a2``
+     - 170,400
+     - 19.8
+     - 128.9
+     - 383.1
+     - 81.7
      - 0
      - 0
-     - -9.0
-     - 140.6
-     - 376.1
-     - 58.5
-     - 18 min 22 s, stopped at the slack check
-     - 2.7
-     - 6
-   * - ``bfec_sc_win_track``, second attempt
-     - full, ``syn/bfec_sc_win_track.sdc``
-     - ``35c3c4e``
-     - 188.8 x 188.8
-     - 352,350
-     - 171,789
+     - proved
+     - passed
+     - 8 min 49 s
+     - 11 min 7 s
+     - 2.5 GiB
+     - 2
+   * - ``bfec_sc_win_dq``, second attempt
+     - ``09ff7d1``
+     - 188,539
+     - -50.1
+     - 49.4
+     - 220.5
+     - 37.1
      - 0
      - 0
-     - 33.3
-     - 121.7
-     - 391.4
-     - 87.1
-     - 15 min 19 s with synthesis and equivalence
-     - 2.7
-     - 6
-   * - ``bfec_sc_win_rec``, second attempt
-     - full, ``syn/bfec_sc_win_rec.sdc``, core at 9%
-     - ``79ac866``
-     - 449.8 x 449.8
-     - 926,673
-     - 232,458
+     - proved
+     - passed
+     - 6 min 32 s
+     - 7 min 19 s
+     - 2.5 GiB
+     - 2
+   * - ``bfec_sc_win_drain``, second attempt
+     - ``491202c``
+     - 83,810
+     - -22.3
+     - 47.9
+     - 103.4
+     - 16.9
      - 0
      - 0
-     - -155.4
-     - 30.6
-     - 77.1
-     - 11.6
-     - 11 min 46 s, stopped at the slack check
-     - 4.1
-     - 6
-   * - ``bfec_sc_win_rec``, third attempt
-     - full, ``syn/bfec_sc_win_rec.sdc``, core at 9%
-     - ``21c8d93``
-     - 448.8 x 448.8
-     - 925,585
-     - 230,115
-     - 0
-     - 0
-     - -39.1
-     - 46.8
-     - 162.4
-     - 12.6
-     - 14 min 46 s, stopped at the slack check
-     - 3.8
-     - 3
-   * - ``bfec_sc_win_rec``, fourth attempt
-     - full, ``syn/bfec_sc_win_rec.sdc`` with a minimum input delay of 145 ps, core at 9%
-     - ``2b7693c``
-     - 448.8 x 448.8
-     - 923,327
-     - 229,592
-     - 0
-     - 0
-     - 65.6
-     - 32.6
-     - 208.5
-     - 11.4
-     - 25 min from synthesis to the reset check, beside other layouts
-     - 3.8
-     - 3
+     - proved
+     - passed
+     - 2 min 36 s
+     - 3 min 1 s
+     - 1.3 GiB
+     - 2
    * - ``bfec_ldpc_cnu``
-     - one check-node unit
-     - ``da9d0d1``
-     - 39.7 x 39.7
-     - 10,842
-     - 5,711
+     - ``820c192``
+     - 5,210
+     - 291.5
+     - 35.1
+     - 607.3
+     - 11.9
      - 0
      - 0
-     - 306.5
-     - 42.2
-     - 774.7
-     - 13.8
-     - 4 min 55 s
-     - not recorded
-     - not recorded
+     - proved
+     - passed
+     - 22 s
+     - 54 s
+     - 0.4 GiB
+     - 2
    * - ``bfec_ldpc_layer``
-     - one layer stage of one codeword (``LAYER=0``)
-     - ``da9d0d1``
-     - 149.2 x 149.2
-     - 184,452
-     - 108,648
+     - ``820c192``
+     - 106,262
+     - 329.4
+     - 63.1
+     - 525.9
+     - 22.2
      - 0
      - 0
-     - 126.5
-     - 64.8
-     - 702.0
-     - 21.7
-     - 23 min 17 s
-     - not recorded
-     - not recorded
+     - proved
+     - passed
+     - 3 min 4 s
+     - 4 min 37 s
+     - 1.3 GiB
+     - 2
+   * - ``bfec_sc_win_drain``, first attempt
+     - ``820c192``
+     - 82,089
+     - -36.8
+     - 53.7
+     - 64.5
+     - 18.8
+     - 0
+     - 0
+     - not run
+     - not run
+     - 5 min 23 s
+     - 6 min 25 s
+     - 1.3 GiB
+     - 2
+   * - ``bfec_sc_win_dq``, first attempt
+     - ``96ebc98``
+     - 198,744
+     - -106.2
+     - 78.8
+     - 87.9
+     - 38.2
+     - 0
+     - 0
+     - not run
+     - not run
+     - 7 min 13 s
+     - 8 min 27 s
+     - 2.4 GiB
+     - 2
+
+
+Cells are those of the routed netlist without tap and fill cells. "Layout" is the flow from floorplan to the final report, summed over its steps, and the peak memory is that of its largest step. "Whole target" is the wall time of ``make pnr-<unit>`` or ``make pnr-<module>``, with synthesis, the corner report, the equivalence check and the reset check. The total negative slack was 0 at both corners for every block that met.
+
+.. list-table:: Worst paths of the routed blocks
+   :header-rows: 1
+
+   * - Block
+     - Worst setup path at WC
+     - Worst hold path at BC
+   * - ``bfec_regs``
+     - ``i_rst_n`` to ``o_pslverr``, 251.4 ps
+     - ``i_tx_ev_len_long`` to ``tx_long_r``, 13.6 ps
+   * - ``bfec_bch_dec``
+     - ``o_loc[26]`` (register) to ``o_loc[26]``, 507.0 ps
+     - ``s1_6_r[10]`` to ``s1_7_r[10]``, 26.0 ps
+   * - ``bfec_outer_dec``
+     - ``i_drain[337]`` to ``u_syn.part_r[33]``, 197.2 ps
+     - ``u_locate.u_log.p129_r[49]`` to ``u_locate.u_log.power_5_r[35]``, 10.9 ps
+   * - ``bfec_rx_out``
+     - ``i_drain_valid`` to ``s0_pair_r[6]``, 167.5 ps
+     - ``u_gather.word_data_r[1380]`` to ``u_buf.g_ram[5].u_ram.g_macro_256x256.u_macro``, 13.9 ps
+   * - ``bfec_tx``
+     - ``i_line_ready`` to ``u_buf.o_data[280]``, 79.2 ps
+     - ``u_frame.u_feed.skid_r[0][3]`` to ``u_frame.u_feed.o_hdr[3]``, 17.0 ps
+   * - ``bfec_handoff``
+     - ``i_valid`` to ``held_relmag_r[444]``, 61.4 ps
+     - ``held_hard_r[651]`` to ``rls_hard_r[651]``, 13.0 ps
+   * - ``bfec_framer``
+     - ``o_llr[785]`` (register) to ``o_llr[785]``, 18.8 ps
+     - ``delay_r[1][817]`` to ``delay_r[2][817]``, 5.3 ps
+   * - ``bfec_sc_win_sched``
+     - ``i_ret_code[41]`` to ``stale_map_r[156]``, 7.6 ps
+     - ``list_r[39]`` to ``list_r[39]``, 29.8 ps
+   * - ``bfec_sc_win_rec``
+     - ``i_commit[7]`` to ``ring_r[5736]``, 73.2 ps
+     - ``ev_r[7][16]`` to ``ev_r[8][16]``, 18.2 ps
+   * - ``bfec_sc_win_commit``
+     - ``i_query_bit[2]`` to ``p2_stale_r[2]``, 58.4 ps
+     - ``p2_feed_r[247]`` to ``u_feed_r[247]``, 10.6 ps
+   * - ``bfec_sc_win_track``
+     - ``i_query_code[27]`` to ``o_query_bit[3]``, 19.8 ps
+     - ``i_mark[1284]`` to ``bit_r[1250]``, 81.7 ps
+   * - ``bfec_sc_win_dq``
+     - ``i_push[4876]`` to ``ahead_r[69]``, -50.1 ps
+     - ``i_push[6556]`` to ``in_r[6556]``, 37.1 ps
+   * - ``bfec_sc_win_drain``
+     - ``a_r[8]`` to ``o_mem_slot[0]``, -22.3 ps
+     - ``b_r[9]`` to ``c_r[9]``, 16.9 ps
    * - ``bfec_ldpc_cnu``
-     - one check-node unit
-     - ``da91404``
-     - 39.7 x 39.7
-     - 10,842
-     - 5,711
-     - 0
-     - 0
-     - 306.5
-     - 42.2
-     - 774.7
-     - 13.8
-     - 1 min 35 s with synthesis and equivalence
-     - 0.41
-     - 6
+     - ``i_msg[11]`` to ``q_r[128]``, 291.5 ps
+     - ``i_post[51]`` to ``q_r[51]``, 11.9 ps
    * - ``bfec_ldpc_layer``
-     - one layer stage of one codeword (``LAYER=0``)
-     - ``346debc``
-     - 151.0 x 151.0
-     - 191,393
-     - 114,856
-     - 0
-     - 0
-     - 428.6
-     - 62.9
-     - 846.9
-     - 24.6
-     - 6 min 19 s with synthesis and equivalence
-     - 1.6
-     - 6
-   * - ``bfec_sc_win_syn`` (``make pnr-bfec_sc_win_syn``)
-     - full, ``syn/bfec_sc_win_syn.sdc``
-     - ``33afcff``
-     - not reached (core of 224,585 um2)
-     - not reached
-     - not reached
-     - not routed
-     - not routed
-     - not timed
-     - not timed
-     - not timed
-     - not timed
-     - stopped in global placement after 9 min 45 s
-     - 5.1 when stopped
-     - 3
-   * - ``bfec_sc_win_mem`` (``make pnr-bfec_sc_win_mem``)
-     - full, ``syn/bfec_sc_win_mem.sdc``, 224 macros placed by the flow
-     - ``e5529ba``
-     - not reached (core of 913,657 um2)
-     - not reached
-     - not reached
-     - not routed
-     - not routed
-     - not timed
-     - not timed
-     - not timed
-     - not timed
-     - stopped in global placement after 37 min 38 s with synthesis
-     - 5.4 when stopped
-     - 3
-   * - ``bfec_sc_win_sched`` (``make pnr-bfec_sc_win_sched``)
-     - full, ``syn/bfec_sc_win_sched.sdc``
-     - ``e5529ba``
-     - 47.4 x 47.4
-     - 15,069
-     - 6,880
-     - 0
-     - 0
-     - 22.4
-     - 68.6
-     - 135.3
-     - 25.6
-     - 1 min 34 s with synthesis, equivalence and reset check
-     - 0.43
-     - 3
-   * - ``bfec_sc_win_track`` (``make pnr-bfec_sc_win_track``)
-     - full, ``syn/bfec_sc_win_track.sdc``
-     - ``e5529ba``
-     - 188.8 x 188.8
-     - 352,350
-     - 171,789
-     - 0
-     - 0
-     - 33.3
-     - 121.7
-     - 391.4
-     - 87.1
-     - 13 min 18 s with synthesis, equivalence and reset check
-     - 2.7
-     - 3
+     - ``i_enable[0]`` to ``g_check[14].u_cnu.q_r[116]``, 329.4 ps
+     - ``u_pass.stage_r[0][31]`` to ``u_pass.stage_r[1][31]``, 22.2 ps
 
-``bfec_sc_win_drain`` misses hold at both corners on about 8,000 endpoints, by up to 53 ps, in the table's attempt from commit ``cf9b300``. Each is a path from an input port, which the constraints give a minimum delay of 20 ps, through a few gates into a row register whose clock arrives 140 ps (BC) or 218 ps (WC) after the ideal edge. Hold repair inserted 16,684 buffers at the clock tree stage and stopped at its buffer limit. The input budget assumes an ideal clock at the launching neighbour, while the router measures a propagated clock at the capturing register, so a block whose inputs feed registers almost directly misses hold by about its clock insertion delay. Equivalence and the reset check were not run on the drain, because ``make pnr-<module>`` stops at the failed slack check.
+The worst setup path of most blocks starts at an input and ends in a register a few gates later. Every input has a minimum delay of 20 ps from the ideal edge, while the clock reaches the registers 200 to 370 ps after it, so hold repair lengthens the short input paths until they hold at BC, which slows them at WC. The handoff's data inputs take 180 ps for this reason (see Constraints).
 
-Inside the window every drain input is launched by a block memory macro or a register on the same clock tree as the drain's rows. For the second attempt ``syn/bfec_sc_win_drain.sdc`` is therefore read after ``syn/bfec.sdc`` for the drain alone, by synthesis and layout. It gives every input a minimum delay of 120 ps, the smaller insertion delay of the first attempt less 20 ps for skew between branches. The units keep their constraints and port budgets. Synthesis does not time hold, so the drain netlist was kept and not synthesized again for this file. The second attempt was laid out from commit ``a83832a`` (the drain's RTL is that of ``325ef47``) by ``make pnr-bfec_sc_win_drain PNR_CORES=8`` with the machine to itself. It met setup and hold at both corners with no unrouted net and no router DRC violation, and its routed netlist was proved equal to its RTL. It took 3 min 51 s from synthesis to the equivalence verdict and peaked at 2.0 GB, against 36 min 42 s for the first attempt, whose hold repair had inserted 16,684 buffers. ``make pnr-<unit>`` then ran the reset check for units only. It was run later on the copy of the routed netlist that the equivalence check kept (see Reset check of sub-modules).
+Two window parts miss setup at WC after two attempts each:
 
-The drain's file now also takes the store's syndromes at 1,933 ps, where the store delivers them, and holds the read addresses to 300 ps and the memory read strobe to 400 ps, where the store and the block memory take them. The drain has not been laid out with these budgets yet.
+- ``bfec_sc_win_drain`` delivers its read addresses (``o_mem_slot``, ``o_mem_row``) at 372 ps, and the store and the block memory take them at 350 ps, so it misses by 22.3 ps. Its clock reaches the read registers 238 ps after the edge at WC, and the register and the port buffer add 115 ps. In the first attempt, with the reads due at 300 ps, the clock arrived at 202 ps and the addresses left at 337 ps (-36.8 ps). The best figure is therefore an arrival of 337 ps, 37 ps later than the 300 ps that the other parts take for a neighbour's register.
+- ``bfec_sc_win_dq`` takes the pushes into its count look-ahead (``ahead_r``) only until 1,236 ps, against the 1,285 ps of its budget, and misses by 50.1 ps. The look-ahead compares each push with every queued target in the cycle the push arrives. In the first attempt the heads (``o_wr``) also missed, at 456 ps against 350 ps (-106.2 ps), and now leave by 500 ps.
 
-The other rows name the commit they were laid out from. Up to the tracker's first attempt the RTL is that of ``48fc047``, which holds the two decoder changes after ``da9d0d1`` (the odd tree node and the last message-delay stage), and later rows take the RTL of ``d2e80f0``, where the tracker is unchanged. Each ran as ``make pnr-<module> PNR_CORES=6`` while a unit layout held the large lane, on a machine shared by the whole team at a load of 40 or more. The time runs from the start of the target to the equivalence verdict, with synthesis where the netlist was out of date, and the peak is the resident memory of the largest process. Every one of them that passed the slack check was proved equal to its RTL by the last step of the target.
+``make pnr-<module>`` stops at the failed slack check, so the routed netlists of both second attempts were proved equal to their RTL and passed the reset check by ``make eq-<module>`` and ``make gls-reset-routed-<module>`` afterwards.
 
-The scheduler reads ``syn/bfec_sc_win_sched.sdc`` (see Crossings inside the window). Its issue register must be out by 250 ps, so that the window top can select the read slot before the 300 ps at which the store, the queues and the tracker take the issue. The pass state and last stripe must be out by 400 ps, the launch arrives at 900 ps, the handoff's strobe at the unit budget with the window top's gates behind it, and the stale returns arrive at 1,733 ps, the latest that the commit stages' budget allows. Laid out at ``e5529ba`` by ``make pnr-bfec_sc_win_sched PNR_CORES=3``, it meets both corners. Its worst setup path at WC runs from ``i_ret_stale[4]`` into the unreplayed count (22.4 ps), and its issue register reaches the ports at 220 ps. The estimate of synthesis had missed by 24 ps on that register, which the router closed by sizing. Hold repair inserted 24 buffers at the clock tree stage and 64 after global routing. The routed netlist was proved equal to its RTL and passed all 33 reset checks in the same run.
-
-The syndrome store reads ``syn/bfec_sc_win_syn.sdc``. Its decoder reads arrive with the scheduler's issue register, its drain addresses with the drain's output stage, and its drain syndromes go straight into the drain's output registers, so the path from a read to ``o_dr_syn``, which missed by 731 ps with the unit budget, now has 1,633 ps. Synthesized with these budgets at ``33afcff`` (``make synth-bfec_sc_win_syn SYN_THREADS=3``, 7 min 33 s, 4.1 GiB), the store has 690,384 cells and 125,680 flops and meets the clock with 4 ps by the estimate. Its latest path now runs from the column slot ``i_csyn_slot``, which arrives at 900 ps, into a syndrome register. The synthesized netlist passes all 33 reset checks (``make gls-reset-bfec_sc_win_syn``, 16 s, 1.4 GB).
-
-The store is not laid out. ``make pnr-bfec_sc_win_syn PNR_CORES=3`` at ``33afcff`` peaked at 4.7 GB in the floorplan (4 min 31 s, with the timing repair of the netlist) and had reached 5.1 GB at the 60th iteration of global placement when we stopped it, 9 min 45 s after its start, because the small lane is meant for jobs up to 5 GB and the peak of a layout comes later, in routing. The store has no parameters, so it cannot be laid out at a reduced size without a change to its RTL. It belongs in the large lane.
-
-The block memory reads ``syn/bfec_sc_win_mem.sdc``. Its access inputs arrive with the registers that drive them, and its read buses must be through by the 833 ps at which the records part and the drain take them. Synthesized at ``e5529ba`` (4 min 15 s, 2.9 GB) it has 451,913 cells with its 224 macros and meets the clock with 8 ps by the estimate, on the path from ``i_rmw_codes`` to a macro enable. ``make pnr-bfec_sc_win_mem PNR_CORES=3`` at ``e5529ba`` took 3 min 28 s and 3.8 GB for the floorplan (a core of 913,657 um2 at 45% utilization) and 17 min 11 s for the flow's macro placement, which reported about 698,000 wires more than the channels between the macros take. It was stopped in global placement at 5.4 GB, 37 min 38 s after its start, synthesis included. The macro settings of ``syn/config.mk`` (halo of 2 um, the fakeram LEF and Liberty files in both corners) were taken as they are. The block memory belongs in the large lane too.
-
-The delta queues read ``syn/bfec_sc_win_dq.sdc``. The queries come from the scheduler's issue register, and the slot through the window top's select on the slot table, at 300 ps. The pushes arrive at 1,933 ps, the latest that the commit stages' budget allows, and go straight into the input stage. The heads and counts must be out by 300 ps, where the store and the commit stages take them, and the query hits by 1,300 ps, where the tracker needs them. These budgets are newer than the layout in the table, which kept the unit budget on the pushes, heads and counts and gave the hits 300 ps. The queues have not been laid out with them yet. Every input is launched by a register on the window's clock tree, and the input stage takes the pushes straight into registers, so the inputs also get a minimum delay. Their layout used the drain's 120 ps. The part's own clock reaches its registers 126 ps after the ideal edge at BC at the earliest (205 ps at WC), so the drain's rule gives 106 ps, and the file now says 100 ps. The same routed layout timed again with 100 ps keeps 44.4 ps of hold slack at WC and 31.0 ps at BC, on a push into the input stage. One minimum delay cannot follow both corners, so hold repair still buffered the input paths at WC, where the clock arrives about 100 ps later than at BC. It inserted 24,180 buffers at the clock tree stage, where it stopped at its buffer limit, and 27,927 after global routing, and the slack check still passed.
-
-The commit stages read ``syn/bfec_sc_win_commit.sdc``. The stale bits arrive at 1,733 ps, because the query path starts at the commit stages' own query registers and passes the tracker's select of one bit in 2,048, and go through one OR into the stale registers. Since ``ac4f423`` the queue count is registered one-hot before the decision, loaded from a count that the queues work out a cycle ahead (window note, section "Commit stages"). Its input ``i_dq_count_next`` is budgeted at 450 ps, the 405 ps at which the queues' layout delivered their decoded count at WC plus 45 ps of wire, and it ends at that register. The pushes now also feed the queues' look-ahead, so they must leave by 1,240 ps (an output delay of 843 ps). With 943 ps, synthesis estimated a miss of 46 ps on the XOR of the crossing values into ``o_push``, and with 843 ps it met by 8 ps (``make synth-bfec_sc_win_commit``, 269,995 cells and 14,939 flops, 1 min 35 s, 1.3 GB). The inputs keep the drain's minimum delay of 120 ps. Since ``i_slot_tab`` has a maximum delay of 100 ps, below that minimum, the timer swaps the two on its 18 bits and warns.
-
-The layout of ``93df988`` (``make pnr-bfec_sc_win_commit PNR_CORES=3`` in the small lane, beside other layouts) meets both corners with no unrouted net and no router DRC violation. The worst setup path at WC is now a push, from ``u_x_commit_r`` to ``o_push[1371]`` with 24.4 ps to spare, and the worst hold path is register to register (``p2_own_sel_r`` to ``u_own_sel_r``, 10.8 ps at BC). Hold repair inserted 7,682 buffers at the clock tree stage and 3,368 after global routing. The layout took 23 min 35 s from the netlist to the corner report and peaked at 5.1 GB in detailed routing, just above the 5 GB of the small lane. The routed netlist was proved equal to its RTL in 3 min 11 s, and it leaves reset with every control output known in all 33 checks (``make gls-reset-routed-bfec_sc_win_commit``), as does the synthesized netlist (``make gls-reset-bfec_sc_win_commit``). On the routed design the count input reaches ``count_is_r`` at 1,138 ps at WC, most of it hold buffers behind the 450 ps budget, with 1,141 ps to spare, and the pushes leave by 1,166 ps. These two figures were read from the worst path through each port group of the routed design. ``make port-times-bfec_sc_win_commit`` gives every port of the part in the same way and was not run on this layout.
-
-The check-node unit gave the same figures on the RTL of ``48fc047`` as on that of ``da9d0d1``, and its netlist has the same 4,522 cells and 652 flops, so the odd tree node changed no gate count. The layer stage now registers its messages inside the stage. Its netlist has 75,154 cells and 11,456 flops against 73,655 and 10,944 at ``da9d0d1``, and its setup slack at WC grew from 126.5 to 428.6 ps, with the worst path from ``i_post`` into a check-node register.
-
-The tracker reads ``syn/bfec_sc_win_track.sdc``. Its query path is one register-to-register path of the commit stages that passes the tracker's select of one bit in 2,048, so both ends of its budget come from the commit stages' layout, timed in their clock. The queries leave at 1,056 ps at WC and the stale bits must be in by 1,828 ps, which leaves the tracker 772 ps (input delay 1,060 ps, output delay 210 ps). The queued flags come from the delta queues' compare, which their layout delivers 940 ps after queries that the scheduler's layout delivers within 300 ps, so they arrive at 1,300 ps. The marks arrive at 730 ps, the commit stages' figure for their mark register. The first attempt kept the unit minimum delay of 20 ps and missed setup at WC by 9.0 ps on one endpoint, from ``i_queued[2]`` into ``bit_r[1876]``. Of that path's 940 ps, about 340 ps were hold buffers, two behind the input and eight in front of the register, which hold repair had inserted for the short paths from the other inputs into the same stale bits. The part's clock reaches those registers 116 ps after the ideal edge at BC and 195 ps at WC, while the unit minimum delay assumes an ideal launching clock. The select itself met with the commit stages' budget. The second attempt gives every input a minimum delay of 95 ps, the part's earliest insertion less 20 ps. Hold repair then inserted 10 buffers at the clock tree stage and 671 after global routing, against 842 and 1,053 in the first attempt, and the tracker met both corners. The tracker was laid out again at ``e5529ba``, with the RTL and constraints of its second attempt, by ``make pnr-bfec_sc_win_track PNR_CORES=3``. Synthesis gave the same 144,769 cells, and the router gave the same figures to the tenth of a picosecond. The worst path at WC is still the select itself (``i_query_ofs[9]`` to ``o_query_bit[4]``), with 33.3 ps of the 772 ps to spare. The routed netlist was proved equal to its RTL and passed all 33 reset checks in the same run.
-
-``make pnr-<module>`` does not run the reset check. The reset benches for the parts, which are not yet in this tree, were run on these routed netlists in place (``make gls-reset-routed-<module>``), with 33 checks for a window part and 16 for the check-node unit, whose outputs have no reset and are checked once the first word has passed. The scheduler, delta queues and check-node unit passed. The commit stages failed one check of 33, with ``o_ev_refused[0]`` unknown in the first cycle after a one-cycle reset, as on their synthesized netlist. That layout describes ``48fc047``, and the RTL has since held the event registers at zero in the cycle after a reset (``4beddbc``).
-
-The records part was laid out twice from the RTL of ``d2e80f0``, whose access record registers the crossing to the block memory. The first attempt stopped at pin placement, because 35,473 pins do not fit the 16,828 positions at every track around a core at 45% utilization, and the second, on a core at 9% (``syn/modules.mk``), missed setup at WC by 155.4 ps from ``i_q_last[5]`` to ``o_feed[615]``, where the compare with the last stripe number gated every bit of the feed through a chain of seven inverters.
-
-The third attempt (RTL of ``21c8d93``, whose logic is that of ``ffac77c``) takes the feed from registers (window note, section "Feed to the commit stages"). It missed setup at WC by 39.1 ps (total -323.9 ps) from ``i_tau[1]`` into ``feed_r[782]``, behind 230 ps of hold buffers, and on two paths from ``i_rst_n`` into the reset of the feed registers behind 481 ps of hold buffers. The hold buffers came from the minimum input delay of 100 ps, taken from the delta queues, while this part's clock reaches its registers 165 to 195 ps after the edge at BC. The fourth attempt (``make pnr-bfec_sc_win_rec PNR_CORES=3`` at ``2b7693c``, RTL unchanged) takes the minimum input delay from the part's own earliest insertion, 165 ps less 20 ps for skew, as for the tracker. It meets both corners (WC setup 65.6 ps, WC hold 32.6 ps, BC setup 208.5 ps, BC hold 11.4 ps) with no unrouted net and no router DRC violation, its routed netlist was proved equal to its RTL, and it leaves reset with every control output known (``make gls-reset-routed-bfec_sc_win_rec``). No path from ``i_q_last`` reaches an output any more.
 
 Units not laid out whole
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-We do not lay out ``bfec_ldpc_dec`` (1,775,709 cells) or ``bfec_sc_window`` (2,190,336 cells and 224 macros) whole. ``bfec_handoff``, with 376,525 cells, took 30 minutes and 6.1 GB on 6 cores at ``48fc047``. At the same memory for each cell the inner decoder would need about 29 GB and the window more, against 24 GB on a shared machine, and at the same time for each cell the inner decoder alone would take over two hours. Their parts are laid out alone instead (see the table above):
+We do not lay out ``bfec_ldpc_dec`` (1,775,709 cells) or ``bfec_sc_window`` (2,190,336 cells and 224 macros) whole. At the memory for each cell of ``bfec_handoff`` (5.9 GiB for 376,736 cells of netlist) the inner decoder would need about 28 GB and the window more, against 24 GB on a shared machine. Their parts are laid out alone instead (see the table above):
 
-- Inner decoder: one check-node unit (``bfec_ldpc_cnu``, 4,522 cells) and one layer stage of one codeword (``bfec_ldpc_layer`` with ``LAYER=0``, 75,154 cells), each at ``48fc047`` and before at ``da9d0d1``. Not laid out this round: ``bfec_ldpc_codeword``, a large-lane job.
-- Window: the scheduler (6,228 cells) and the tracker (144,769) at ``e5529ba``, the commit stages (269,995) at ``93df988``, the delta queues (100,866) with the RTL of ``48fc047``, and the drain (65,533) at ``325ef47``. The records part (125,162 cells) met both corners in its fourth layout, at ``2b7693c``. Not laid out: the syndrome store (690,384 cells) and the block memory (451,913 cells with 224 macros), whose layouts went past 5 GB in global placement and were stopped (above), and the window top. Neither part has parameters that would lay it out smaller without a change to its RTL, so both need a layout with the machine to itself.
+- Inner decoder: one check-node unit (``bfec_ldpc_cnu``) and one layer stage of one codeword (``bfec_ldpc_layer`` with ``LAYER=0``). ``bfec_ldpc_codeword`` is not laid out.
+- Window: the scheduler, records, commit stages, tracker, delta queues and drain, and the component decoder (``bfec_bch_dec``, of which the window has ten). The syndrome store (690,384 cells) and the block memory (451,913 cells with 224 macros) are not laid out, because their layouts went past 5 GB in global placement beside other jobs and were stopped, and neither has parameters that would lay it out smaller without a change to its RTL. The window top is not laid out alone either.
 
-Every part listed met setup and hold at both corners, with no unrouted net and no router DRC violation, and was proved equal to its RTL. A part alone is timed against its own clock tree and its neighbours' budgets, so the window's paths between parts are closed only as far as the budgets and the routed port times agree (see below). The queue count no longer crosses from the delta queues into the commit decision within a cycle, because the commit stages register a count that the queues work out one cycle ahead (see the commit stages above). The pushes feed that look-ahead instead, budgeted at 1,240 ps out of the commit stages, which their layout of ``93df988`` meets, and at 1,285 ps into the queues, whose layout predates the look-ahead.
+A part alone is timed against its own clock tree and its neighbours' budgets, so the paths between parts are closed only as far as the budgets and the routed port times agree (see below).
+
+Crossings between units
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A path between two units is timed only in halves, each in the layout of its own unit against the budget of Constraints. ``make port-times-<unit>`` and ``make port-times-<module>`` read a routed block from the flow's final DEF, constraints and SPEF with OpenROAD's timer at WC (``syn/port_times.tcl``) and write ``build/pnr/<block>/port_times.txt``. For every output they give the arrival of the latest path. For every input they give the latest arrival that still meets the input's worst endpoint, which is the input delay plus that endpoint's setup slack. Both are taken from the ideal clock edge and include the block's own clock insertion, and the worst bit of each bus is listed. A port with no constrained path (a constant output, for example) is listed as having none. ``PORT_TIMES_PNR_BUILD`` may name the layout folder of another build.
+
+In the table the driver's time is the output arrival of its worst bit. The receiver's time is 2,033 ps less the latest arrival of its worst input bit, because that latest arrival already holds the 50 ps of setup uncertainty. The sum adds the 100 ps of wire that the budget allows between units, and a crossing fits when it is at most 2,033 ps. Each block is timed on its own clock tree from an ideal edge, so the skew between the trees of two blocks is not in the figures. The registers of ``bfec_top`` itself are not laid out, and count with the 733 ps of the budget. A unit port that reaches a window part through the window top counts as the part's port, with no time for the window top's gates.
+
+.. list-table:: Crossings between units at WC (``make port-times-<unit>``)
+   :header-rows: 1
+
+   * - Crossing
+     - Driver, output arrival (ps)
+     - Wire (ps)
+     - Receiver, time used (ps)
+     - Sum (ps)
+     - Verdict
+   * - LLR word and valid from the input register
+     - ``bfec_top`` registers, 733 (budget)
+     - 100
+     - framer, not laid out
+     - n/a
+     - figure missing
+   * - receive resets from the top's registers into the framer
+     - ``bfec_top`` registers, 733 (budget)
+     - 100
+     - framer, not laid out
+     - n/a
+     - figure missing
+   * - LLR words to the inner decoder
+     - framer, not laid out
+     - 100
+     - inner decoder, not laid out whole
+     - n/a
+     - figure missing
+   * - LLR words to the handoff
+     - framer, not laid out
+     - 100
+     - handoff, 937 (``i_llr_valid``)
+     - n/a
+     - figure missing
+   * - framer state and events to the registers
+     - framer, not laid out
+     - 100
+     - register file, 105 (``i_fr_ev_slip``)
+     - n/a
+     - figure missing
+   * - configuration and next RX_EN to the top's registers
+     - register file, 1,250 (``o_rx_en_nxt``)
+     - 100
+     - ``bfec_top``, registers, not laid out
+     - n/a
+     - figure missing
+   * - configuration to the framer
+     - register file, 474 (``o_rx_cfg``)
+     - 100
+     - framer, not laid out
+     - n/a
+     - figure missing
+   * - codewords to the handoff
+     - inner decoder, not laid out whole
+     - 100
+     - handoff, 1,138 (``i_valid``)
+     - n/a
+     - figure missing
+   * - configuration to the handoff
+     - register file, 474 (``o_rx_cfg``)
+     - 100
+     - handoff, 722 (``i_cfg``)
+     - 1,296
+     - fits, 738 ps to spare
+   * - receive reset into the handoff
+     - ``bfec_top`` registers, 733 (budget)
+     - 100
+     - handoff, 1,092 (``i_rst_n``)
+     - 1,925
+     - fits, 108 ps to spare
+   * - handoff events to the registers
+     - handoff, 556 (``o_ev_inner_corr``)
+     - 100
+     - register file, 117 (``i_ho_ev_inner_corr``)
+     - 773
+     - fits, 1,260 ps to spare
+   * - block start to the scheduler's launch, through the window top's gates
+     - handoff, 526 (``o_blk_start``)
+     - 100
+     - window scheduler, 1,102 (``i_start``)
+     - 1,728
+     - fits, 305 ps to spare
+   * - tile writes to the block memory
+     - handoff, 611 (``o_tile``)
+     - 100
+     - block memory, not laid out
+     - n/a
+     - figure missing
+   * - row and column syndromes to the store
+     - handoff, 622 (``o_csyn``)
+     - 100
+     - syndrome store, not laid out
+     - n/a
+     - figure missing
+   * - decoder inputs from the store
+     - syndrome store, not laid out
+     - 100
+     - component decoder, 306 (``i_valid``)
+     - n/a
+     - figure missing
+   * - decoder results to the records
+     - component decoder, 226 (``o_loc``)
+     - 100
+     - window records, not laid out
+     - n/a
+     - figure missing
+   * - drained rows to the outer decoder
+     - window drain, 428 (``o_drain``)
+     - 100
+     - outer decoder, 999 (``i_drain``)
+     - 1,527
+     - fits, 506 ps to spare
+   * - drained rows to the output stage
+     - window drain, 428 (``o_drain``)
+     - 100
+     - output stage, 1,032 (``i_drain_valid``)
+     - 1,560
+     - fits, 473 ps to spare
+   * - window event counts to the registers
+     - window commit stages, 437 (``o_ev_refused``)
+     - 100
+     - register file, 117 (``i_sw_ev_refused``)
+     - 654
+     - fits, 1,379 ps to spare
+   * - unreplayed event to the registers
+     - window scheduler, 371 (``o_unreplayed``)
+     - 100
+     - register file, 91 (``i_sw_ev_unreplayed``)
+     - 562
+     - fits, 1,471 ps to spare
+   * - receive reset into the outer decoder
+     - ``bfec_top`` registers, 733 (budget)
+     - 100
+     - outer decoder, 669 (``i_rst_n``)
+     - 1,502
+     - fits, 531 ps to spare
+   * - outer results to the output stage
+     - outer decoder, 345 (``o_res``)
+     - 100
+     - output stage, 748 (``i_res_valid``)
+     - 1,193
+     - fits, 840 ps to spare
+   * - reset and RX_EN copies into the output stage
+     - ``bfec_top`` registers, 733 (budget)
+     - 100
+     - output stage, 977 (``i_rst_n``)
+     - 1,810
+     - fits, 223 ps to spare
+   * - output events to the registers
+     - output stage, 510 (``o_hdr_status``)
+     - 100
+     - register file, 117 (``i_ro_ev_outer_corr``)
+     - 727
+     - fits, 1,306 ps to spare
+   * - transmit enable and status
+     - register file, 260 (``o_tx_status``)
+     - 100
+     - transmit path, 1,113 (``i_tx_en``)
+     - 1,473
+     - fits, 560 ps to spare
+   * - transmit events to the registers
+     - transmit path, 511 (``o_ev_len_long``)
+     - 100
+     - register file, 89 (``i_tx_ev_len_short``)
+     - 700
+     - fits, 1,332 ps to spare
+
+
+Every crossing between units with routed figures on both sides fits, and the closest is the handoff's reset copy from the register of ``bfec_top`` (108 ps to spare against the budget of that register). The register file's configuration leaves at 474 ps, later than its other outputs, because it now holds until 180 ps for the handoff and hold repair buffered it. The crossings without a figure on one side start or end in the inner decoder, the syndrome store or the block memory, which are not laid out, or in a register of ``bfec_top``. The AXI4-Stream, line and APB ports face the outside and keep 833 ps on that side, which the layouts meet (see the worst paths above).
+
+The minimum delays are met on the side that the layouts check: the handoff holds at BC with its inputs at 180 ps, and the register file and the framer hold their outputs to 180 ps at BC in their own layouts. The inner decoder's side is not laid out.
 
 Crossings inside the window
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A path between two window parts is timed only in halves, each half in the layout of its own part against the port budget that the part reads. Every port that meets another part has a budget in ``syn/bfec_sc_win_*.sdc``, with a comment that names the neighbour and its figure. A neighbour's register output is taken at 300 ps after the edge, its clock insertion and clock-to-output at WC. For every crossing the driver's output delay and the receiver's input delay add up to at least the period less the setup uncertainty (2,033 ps), so the time the driver may use and the time the receiver may use add up to no more than 2,033 ps. The exceptions are the query loop between the commit stages and the tracker, the marks, and the records part's ports in this tree (see below). Ports that meet the window's own ports keep the unit budget of ``syn/bfec.sdc``.
+Every port that meets another window part has a budget in ``syn/bfec_sc_win_*.sdc``, with a comment that names the neighbour and its figure. A neighbour's register output is taken at 300 ps after the edge, its clock insertion and clock-to-output at WC, except for the drain's reads (350 ps) and the queue heads (500 ps), whose layouts showed later figures. For most crossings the driver's output delay and the receiver's input delay add up to at least 2,033 ps, so the time the driver may use and the time the receiver may use add up to no more than 2,033 ps. Four pairs do not add up, and are closed only by the routed figures of both parts, if at all:
 
-The budgets only show that the two sides were asked for consistent figures. The crossings are checked on the routed layouts. ``make port-times-<module>`` reads a routed part from the flow's final DEF, constraints and SPEF with OpenROAD's timer at WC (``syn/port_times.tcl``) and writes ``build/pnr/<module>/port_times.txt``. For every output it gives the arrival of the latest path. For every input it gives the latest arrival that still meets the input's worst endpoint, which is the input delay plus that endpoint's setup slack. Both are taken from the ideal clock edge and include the part's own clock insertion, and the worst bit of each bus is listed. A port with no constrained path (a constant output, for example) is listed as having none. ``PORT_TIMES_PNR_BUILD`` may name the layout folder of another build.
+- the queries, which the commit stages' budget sends by 1,733 ps and the tracker takes at 1,060 ps,
+- the stale bits, which the tracker delivers by 1,823 ps and the commit stages take at 1,733 ps,
+- the marks, which the commit stages send by 1,200 ps and the tracker takes at 730 ps,
+- the query hits, which the delta queues send by 1,320 ps and the tracker takes at 1,300 ps.
 
-In the table the driver's time is the output arrival of its worst bit. The receiver's time is 2,033 ps less the latest arrival of its worst input bit, because that latest arrival already holds the 50 ps of setup uncertainty. A crossing fits when the two add up to no more than 2,033 ps, that is, when the driver's output arrives no later than the receiver's input may. Each part is timed on its own clock tree from an ideal edge, so the skew between the parts' trees, the wire between them and any logic of the window top on the way are not in the figures. Ports of the window itself count with the unit budget of 833 ps on the other side. The figures of the scheduler and the tracker are from their layouts at ``e5529ba`` in the table of routed sub-modules above.
+The table is read as the one between units, with no wire allowance, because the parts sit next to each other inside the window. The wire and any logic of the window top on the way are therefore not in the figures.
 
 .. list-table:: Crossings between window parts at WC (``make port-times-<module>``)
    :header-rows: 1
@@ -1055,249 +1135,229 @@ In the table the driver's time is the output arrival of its worst bit. The recei
      - Sum (ps)
      - Verdict
    * - issues to the store's reads (``o_issue``, ``i_rd_*``)
-     - scheduler, 220 (``o_issue``)
+     - window scheduler, 237 (``o_issue``)
      - syndrome store, not laid out
      - n/a
-     - figure missing, the slot passes the window top's select
+     - figure missing
    * - issues to the queues' queries (``o_issue``, ``i_query_*``)
-     - scheduler, 220 (``o_issue``)
-     - delta queues, not laid out with their new budgets
-     - n/a
-     - figure missing, the slot passes the window top's select
+     - window scheduler, 237 (``o_issue``)
+     - delta queues, 1,702 (``i_query_code``)
+     - 1,939
+     - fits, 94 ps to spare
    * - issues to the tracker (``o_issue``, ``i_issue``)
-     - scheduler, 220 (``o_issue``)
-     - tracker, 1,548 (``i_issue``)
-     - 1,768
-     - fits, 265 ps to spare
+     - window scheduler, 237 (``o_issue``)
+     - tracker, 1,514 (``i_issue``)
+     - 1,751
+     - fits, 282 ps to spare
    * - pass state and last stripe (``o_busy``, ``o_tau``, ``o_q_last``)
-     - scheduler, 341 (``o_tau``)
-     - records, 1,672 (``i_tau``)
-     - 2,013
-     - fits, 20 ps to spare, records from the worst path of its WC report
+     - window scheduler, 349 (``o_tau``)
+     - window records, not laid out
+     - n/a
+     - figure missing
    * - stripe events (``o_stripe*``)
-     - scheduler, 841 (``o_stripe_valid``)
-     - records, port times not taken (see below)
+     - window scheduler, 827 (``o_stripe_valid``)
+     - window records, not laid out
      - n/a
      - figure missing
    * - stale returns (``o_ret_*``, ``i_ret_*``)
-     - commit stages, 1,509 (``o_ret_stale``)
-     - scheduler, 278 (``i_ret_stale``)
-     - 1,787
-     - fits, 246 ps to spare
-   * - decoder inputs (``o_dec_*``, ``i_valid``, ``i_syn``)
-     - syndrome store, not laid out
-     - component decoders, not laid out in this round
-     - n/a
-     - figure missing
-   * - decoder results (``o_valid``, ``o_loc``, ``i_dec_*``)
-     - component decoders, not laid out in this round
-     - records, port times not taken (see below)
-     - n/a
-     - figure missing
+     - window commit stages, 1,550 (``o_ret_stale``)
+     - window scheduler, 292 (``i_ret_code``)
+     - 1,842
+     - fits, 191 ps to spare
    * - drain syndromes (``o_dr_syn``, ``i_syn``)
      - syndrome store, not laid out
-     - drain, not laid out with their new budgets
+     - window drain, 63 (``i_syn``)
      - n/a
      - figure missing
    * - queue heads (``o_wr``, ``i_dq_wr``)
-     - delta queues, not laid out with their new budgets
+     - delta queues, 471 (``o_wr``)
      - syndrome store, not laid out
      - n/a
      - figure missing
    * - drain reads of the store (``o_syn_*``, ``i_dr_*``)
-     - drain, not laid out with their new budgets
+     - window drain, 372 (``o_syn_pair``)
      - syndrome store, not laid out
      - n/a
      - figure missing
    * - reliability planes (``o_rel_row``, ``o_rel_col``)
      - block memory, not laid out
-     - records, port times not taken (see below)
+     - window records, not laid out
      - n/a
      - figure missing
    * - feed (``o_feed``, ``i_feed``)
-     - records, port times of its fourth layout not finished
-     - commit stages, 1,096 (``i_feed``)
+     - window records, not laid out
+     - window commit stages, 1,063 (``i_feed``)
      - n/a
-     - figure missing, the records' budget sends the feed by 833 ps, which would make the sum 1,929
+     - figure missing
    * - commit bits (``o_commit``, ``i_commit``)
-     - commit stages, 1,556 (``o_commit``)
-     - records, port times of its fourth layout not finished
+     - window commit stages, 1,551 (``o_commit``)
+     - window records, not laid out
      - n/a
-     - figure missing, the records' budget takes the commit bits until 1,783 ps, which would make the sum 1,806
+     - figure missing
    * - reliability reads (``o_rel_rd``, ``o_rel_lanes``)
-     - records, port times not taken (see below)
+     - window records, not laid out
      - block memory, not laid out
      - n/a
-     - figure missing, the lanes pass the window top's slot select
+     - figure missing
    * - data-plane accesses (``o_rmw_*``)
-     - records, port times not taken (see below)
+     - window records, not laid out
      - block memory, not laid out
      - n/a
      - figure missing
    * - queries (``o_query_ofs``, ``o_query_code``)
-     - commit stages, 551 (``o_query_ofs``), 901 (``o_query_code``)
-     - tracker, 939 (``i_query_ofs``)
-     - 1,490 for the offset
-     - fits for the offset, 543 ps to spare, and the tracker's time for the code was not read
+     - window commit stages, 1,071 (``o_query_code``)
+     - tracker, 953 (``i_query_code``)
+     - 2,024
+     - fits, 9 ps to spare
    * - stale bits (``o_query_bit``, ``i_query_bit``)
-     - tracker, 1,789 (``o_query_bit``)
-     - commit stages, 175 (``i_query_bit``)
-     - 1,964
-     - fits, 69 ps to spare
+     - tracker, 1,803 (``o_query_bit``)
+     - window commit stages, 242 (``i_query_bit``)
+     - 2,044
+     - misses by 11 ps
    * - queue counts of the next cycle (``o_count_next``, ``i_dq_count_next``)
-     - delta queues, not laid out with the look-ahead
-     - commit stages, 442 (``i_dq_count_next``)
-     - n/a
-     - figure missing, the count leaves the queues' look-ahead register
+     - delta queues, 408 (``o_count_next``)
+     - window commit stages, 400 (``i_dq_count_next``)
+     - 808
+     - fits, 1,225 ps to spare
    * - marks (``o_mark``, ``i_mark``)
-     - commit stages, 714 (``o_mark``)
-     - tracker, 1,218 (``i_mark``)
-     - 1,932
-     - fits, 101 ps to spare
+     - window commit stages, 772 (``o_mark``)
+     - tracker, 1,216 (``i_mark``)
+     - 1,987
+     - fits, 46 ps to spare
    * - pushes (``o_push``, ``i_push``)
-     - commit stages, 1,166 (``o_push``)
-     - delta queues, not laid out with the look-ahead
-     - n/a
-     - figure missing
+     - window commit stages, 1,160 (``o_push``)
+     - delta queues, 797 (``i_push``)
+     - 1,958
+     - fits, 75 ps to spare
    * - query hits (``o_query_hit``, ``i_queued``)
-     - delta queues, not laid out with their new budgets
-     - tracker, 691 (``i_queued``)
-     - n/a
-     - figure missing
+     - delta queues, 1,289 (``o_query_hit``)
+     - tracker, 704 (``i_queued``)
+     - 1,993
+     - fits, 40 ps to spare
    * - drain reads of the memory (``o_mem_*``, ``i_dr_*``)
-     - drain, not laid out with their new budgets
+     - window drain, 422 (``o_mem_rd``)
      - block memory, not laid out
      - n/a
      - figure missing
    * - drained tiles (``o_dr_tiles``, ``i_mem_tiles``)
      - block memory, not laid out
-     - drain, not laid out with their new budgets
+     - window drain, 230 (``i_mem_tiles``)
      - n/a
      - figure missing
-   * - tile writes (``i_tile_valid``, ``i_tile``)
-     - window port, 833 (unit budget)
-     - block memory, not laid out
-     - n/a
-     - figure missing
-   * - row and column syndromes (``i_rsyn*``, ``i_csyn*``)
-     - window port, 833 (unit budget)
-     - syndrome store, not laid out
-     - n/a
-     - figure missing
-   * - reset copies (``i_rst_n``) into the scheduler
-     - window port, 833 (unit budget)
-     - scheduler, 1,000 (``i_rst_n``)
-     - 1,834
-     - fits, 200 ps to spare
-   * - reset copies (``i_rst_n``) into the tracker
-     - window port, 833 (unit budget)
-     - tracker, 1,063 (``i_rst_n``)
-     - 1,896
-     - fits, 137 ps to spare
-   * - reset copies (``i_rst_n``) into the queues
-     - window port, 833 (unit budget)
-     - delta queues, not laid out with their new budgets
-     - n/a
-     - figure missing
-   * - reset copies (``i_rst_n``) into the drain
-     - window port, 833 (unit budget)
-     - drain, not laid out with their new budgets
-     - n/a
-     - figure missing
-   * - reset copies (``i_rst_n``) into the records
-     - window port, 833 (unit budget)
-     - records, port times not taken (see below)
-     - n/a
-     - figure missing
-   * - drained rows (``o_drain_valid``, ``o_drain``)
-     - drain, not laid out with their new budgets
-     - window port, 833 (unit budget)
-     - n/a
-     - figure missing
-   * - event counts (``o_ev_*``)
-     - commit stages, layout of the new RTL not finished
-     - window port, 833 (unit budget)
-     - n/a
-     - figure missing
-   * - unreplayed event (``o_unreplayed``)
-     - scheduler, 462 (``o_unreplayed``)
-     - window port, 833 (unit budget)
-     - 1,294
-     - fits, 738 ps to spare
 
-The pass-state row uses the records part's third layout, whose worst path at WC starts at ``i_tau[1]`` with 400 ps of input delay and -39.1 ps of slack, so the pass state may arrive until 360.9 ps, and the scheduler delivers it by 340.9 ps. The fourth layout of the records part meets both corners with the same input budget, so that row holds. Its port times (``make port-times-bfec_sc_win_rec``) did not finish in this round, so the records' side of the feed, the commit bits, the stripe events, the decoder results and the memory accesses is given by its budget only. The commit stages' rows come from their layout of ``93df988`` (``make port-times-bfec_sc_win_commit``).
 
-Three budget pairs do not add up, all on the commit stages' side of the tracker. ``syn/bfec_sc_win_commit.sdc`` gives the queries an output delay of 300 ps where the tracker takes them at 1,060 ps, gives the stale bits an input delay of 1,733 ps where the tracker delivers them by 1,823 ps, and leaves the marks the unit budget where the tracker takes them at 730 ps. The routed figures of both parts close all three (queries, stale bits and marks in the table), so this loop is closed by routed figures, not by the budgets.
+The query loop misses. The commit stages' query registers launch the queries at 1,071 ps at WC, the tracker's select takes 743 ps, and the stale bits must be in the commit stages' stale registers by 1,791 ps, so the loop needs 1,814 ps against 1,791 ps and misses by 23 ps on the routed figures. The two rows of the loop each hide part of this, because each is read against the tracker's budget rather than the other row's figure. A second attempt laid the tracker out with the loop's real ends (queries in at 1,071 ps, stale bits out by 1,791 ps, 720 ps for the select) and missed its own setup by 31.4 ps, because its select then took about 751 ps. The tracker in the tables is therefore the layout of ``72238a2``, with 743 ps, and the loop misses by 23 ps at best.
 
-No crossing with routed figures on both sides misses. Most rows have no routed figure on one side: the syndrome store and the block memory have no layout (above), the component decoders were not laid out in this round, and the delta queues and the drain were not laid out again with their new budgets. For these crossings the window's closure still rests on the budgets alone. The queue count no longer crosses within a cycle, since the commit stages register the count of the next cycle, and they take it with 1,141 ps to spare on their layout. The crossing most at risk is now the pushes into the queues' count look-ahead: the commit stages deliver them by 1,166 ps, and the queues' synthesis (``make synth-bfec_sc_win_dq`` at ``3deb312``) misses by 186 ps with an ideal clock on ``i_push`` into ``ahead_r`` at the 1,285 ps budget, and by 43 ps by its layout estimate, whose worst path is a register to ``o_wr``.
+The pushes fit on the routed figures (1,160 ps out of the commit stages, accepted until 1,236 ps by the delta queues), although the queues miss their own budget of 1,285 ps (see above). The query hits fit with 40 ps to spare, against the tracker's layout rather than its budget. The rows without a figure on one side start or end in the syndrome store or the block memory, which are not laid out. The records' side of the feed, the commit bits, the stripe events and the memory accesses is missing because the records' port times did not finish beside the other jobs.
 
 Equivalence
 -----------
 
 ``make eq-<unit>``, and the last step of ``make pnr-<unit>``, proves the routed netlist (``6_final.v``, without tap and fill cells) equal to the RTL of the unit. The reference is written from the RTL by the synthesis tool's reference writer, the stages that synthesis kept guide the search, and the macros are compared at their pins. Registers are matched freely, and the check is one way: every power-up state of the netlist must behave as some power-up state of the RTL. Only exit code 0 counts as a pass.
 
-.. list-table::
+.. list-table:: Equivalence of the routed netlists (``make pnr-<unit>``, ``make pnr-<module>``)
    :header-rows: 1
 
-   * - Unit
+   * - Block
+     - Commit
      - Result
+     - Compare points
      - Wall time
-   * - ``bfec_regs`` (``48fc047``)
-     - equivalent (72 compare points)
-     - 7 s
-   * - ``bfec_bch_dec`` (``48fc047``)
-     - equivalent (34 compare points)
-     - 6 min 20 s, 2.3 GB
-   * - ``bfec_outer_dec`` (``48fc047``)
-     - equivalent (65 compare points)
-     - 1 min 28 s, 2.2 GB
-   * - ``bfec_rx_out`` (``202d781``)
+     - Peak memory
+   * - ``bfec_regs``
+     - ``33be0ed``
      - equivalent
-     - 4 min
-   * - ``bfec_tx`` (``69cb6d3``)
-     - equivalent (1,157 compare points)
-     - 3 min 52 s, 5.0 GB
-   * - ``bfec_handoff`` (``48fc047``)
-     - equivalent (9,364 compare points)
-     - 3 min 19 s, 5.9 GB
-   * - ``bfec_sc_win_drain`` (``a83832a``, second attempt)
+     - 72
+     - 1 s
+     - 0.3 GB
+   * - ``bfec_bch_dec``
+     - ``7ecf8c4``
      - equivalent
-     - not recorded
-   * - ``bfec_ldpc_cnu`` (``da9d0d1``)
+     - 34
+     - 1 min 49 s
+     - 2.2 GB
+   * - ``bfec_outer_dec``
+     - ``820c192``
      - equivalent
-     - 24 s
-   * - ``bfec_ldpc_layer`` (``da9d0d1``)
+     - 65
+     - 36 s
+     - 2.3 GB
+   * - ``bfec_rx_out``
+     - ``a6ec16c``
      - equivalent
-     - 1 min 22 s
-   * - ``bfec_sc_win_sched`` (``48fc047``)
+     - 3,327
+     - 1 min 34 s
+     - 3.9 GB
+   * - ``bfec_tx``
+     - ``7ecf8c4``
      - equivalent
-     - 10 s
-   * - ``bfec_sc_win_dq`` (``edc7dec``)
+     - 1,157
+     - 4 min 9 s
+     - 4.8 GB
+   * - ``bfec_handoff``
+     - ``96ebc98``
      - equivalent
-     - 1 min 5 s
-   * - ``bfec_sc_win_commit`` (``edc7dec``)
+     - 9,364
+     - 1 min 10 s
+     - 5.6 GB
+   * - ``bfec_framer``
+     - ``09ff7d1``
+     - no verdict, stopped after 9 min 30 s when free memory fell below 8 GB
+     -
+     - 9 min 30 s
+     - 10.8 GB when stopped
+   * - ``bfec_sc_win_sched``
+     - ``72238a2``
      - equivalent
-     - 4 min 14 s
-   * - ``bfec_ldpc_cnu`` (``da91404``)
+     - 159
+     - 4 s
+     - 0.4 GB
+   * - ``bfec_sc_win_rec``
+     - ``33be0ed``
      - equivalent
-     - 6 s
-   * - ``bfec_ldpc_layer`` (``346debc``)
+     - 1,967
+     - 1 min 40 s
+     - 6.8 GB
+   * - ``bfec_sc_win_commit``
+     - ``1c85530``
      - equivalent
-     - 48 s
-   * - ``bfec_sc_win_track`` (``35c3c4e``, second attempt)
+     - 8,127
+     - 1 min 2 s
+     - 5.1 GB
+   * - ``bfec_sc_win_track``
+     - ``72238a2``
      - equivalent
-     - 1 min 25 s
-   * - ``bfec_sc_win_sched`` (``e5529ba``)
+     - 10
+     - 50 s
+     - 3.0 GB
+   * - ``bfec_sc_win_dq``
+     - ``09ff7d1``
      - equivalent
-     - 8 s
-   * - ``bfec_sc_win_track`` (``e5529ba``)
+     - 1,514
+     - 25 s
+     - 3.1 GB
+   * - ``bfec_sc_win_drain``
+     - ``491202c``
      - equivalent
-     - 1 min 41 s
-   * - ``bfec_framer`` (``d5d0657``)
-     - no verdict, the wall budget ran out (exit 2)
-     - 60 min, 14.7 GB
+     - 1,123
+     - 20 s
+     - 3.1 GB
+   * - ``bfec_ldpc_cnu``
+     - ``820c192``
+     - equivalent
+     - 168
+     - 3 s
+     - 0.3 GB
+   * - ``bfec_ldpc_layer``
+     - ``820c192``
+     - equivalent
+     - 2,816
+     - 33 s
+     - 1.8 GB
 
-Every row was checked by ``make pnr-<unit>`` or ``make pnr-<module>`` in the same run as the layout. To show that the check can fail, one ``AND2`` in a copy of the routed ``bfec_regs`` netlist of ``202d781`` was turned into an ``OR2``, and the check reported the copy not equivalent (exit 1).
+The equivalence check of ``bfec_framer`` had used 10.8 GB after 9 min 30 s without a verdict, when the free memory of the shared machine fell below 8 GB during a simulation run of other work, and it was stopped there. It never had the 60 minutes of its wall budget. Its routed netlist passes the reset check (``make gls-reset-routed-bfec_framer``). The rows of ``bfec_sc_win_drain`` and ``bfec_sc_win_dq`` come from ``make eq-<module>``, run after their layouts stopped at the slack check.
+
+Every other row was checked by ``make pnr-<unit>`` or ``make pnr-<module>`` in the same run as the layout of the tables above. To show that the check can fail, one ``AND2`` in a copy of the routed ``bfec_regs`` netlist of ``202d781`` was turned into an ``OR2``, and the check reported the copy not equivalent (exit 1).
 
 Gate-level simulation
 ---------------------
@@ -1310,6 +1370,8 @@ Reset check
 ``make gls-reset-<unit>`` holds ``i_rst_n`` low for four cycles with every other input unknown and checks the control outputs once. Reset is then released with the control inputs idle (valid and start strobes low, ready high, the configuration at its register reset values), while data inputs stay unknown, and the control outputs are checked in each of the next 16 cycles. The control inputs are then unknown for eight cycles, ``i_rst_n`` is low for a single cycle, which the interface specification makes a complete reset, and the control outputs are checked in each of the 16 cycles after it. They are not checked within that reset cycle, because a unit that takes a registered copy of the reset reaches its reset values one cycle later. A unit passes only if all 33 checks find every control output known. The benches in ``dv/gls`` share one checker (``bfec_gls_reset_check``), which drives clock and reset and checks the outputs it is given. Each bench declares only the inputs it drives idle and the control outputs it checks. Data inputs and the other outputs are left unconnected, so every data input is unknown in every cycle. ``bfec_regs`` keeps its own bench, which checks every output, after the first reset only. ``make pnr-<unit>`` runs the same check on the routed netlist, and ``make gls-reset-routed-<unit>`` runs it alone. The checker run with no clock edge in reset fails every check on the transmit netlist, so the check can fail.
 
 Before this run the handoff bench left ``i_llr_valid`` open, and the output-stage bench ``i_ram_en``. Both are now driven: the LLR valid is low once reset is released, and the RAM enable follows the reset as in ``bfec_top``.
+
+The routed netlist of every block in the layout tables above passes all its checks. Most were checked by ``make pnr-<unit>`` or ``make pnr-<module>`` in the same run as the layout, and ``bfec_framer``, ``bfec_sc_win_rec``, ``bfec_sc_win_drain`` and ``bfec_sc_win_dq`` by ``make gls-reset-routed-<block>`` after their layout targets had stopped. The tables below describe the netlists of earlier commits.
 
 .. list-table:: Reset check from unknown state (``make gls-reset-<unit>``)
    :header-rows: 1

@@ -65,24 +65,24 @@ The default suite runs these top-level cases over 40 frames.
 
 Every unit but the inner decoder and the window is synthesized and laid out whole at both corners (`make pnr-<unit>`). The inner decoder (1.8 million cells) and the window (2.1 million cells and 224 macros) are laid out as parts with the parameters and part constraints that `syn/modules.mk` names (`make pnr-<module>`). `make pnr` runs every one of these layouts in turn outside CI, and `make pnr-table` reads their reports into a table. The state of each layout on main:
 
-| Block | RTL laid out | WC setup (ps) | BC hold (ps) | Routed netlist equal to RTL | Routed reset check |
+| Block | Commit laid out | WC setup (ps) | BC hold (ps) | Routed netlist equal to RTL | Routed reset check |
 |---|---|---|---|---|---|
-| `bfec_regs` | `48fc047` | 144.5 | 15.8 | proved | passed |
-| `bfec_bch_dec` | `48fc047` | 841.4 | 26.3 | proved | passed |
-| `bfec_outer_dec` | `48fc047` | 305.4 | 13.4 | proved | passed |
-| `bfec_rx_out` | `202d781` | 103.4 | 9.6 | proved | passed |
-| `bfec_tx` | `69cb6d3` | 41.4 | 13.9 | proved | passed |
-| `bfec_handoff` | `48fc047` | 44.7 | 10.3 | proved | passed |
-| `bfec_framer` | `d5d0657` | 47.3 | 9.5 | no verdict in 60 min | passed |
-| window scheduler `bfec_sc_win_sched` | `e5529ba` | 22.4 | 25.6 | proved | passed |
-| window records `bfec_sc_win_rec` | `2b7693c` | 65.6 | 11.4 | proved | passed |
-| window commit stages `bfec_sc_win_commit` | `93df988` | 24.4 | 10.8 | proved | passed |
-| window tracker `bfec_sc_win_track` | `e5529ba` | 33.3 | 87.1 | proved | passed |
-| window delta queues `bfec_sc_win_dq` | `edc7dec`, before the count look-ahead | 493.2 | 33.9 | proved | passed |
-| window drain `bfec_sc_win_drain` | `a83832a` | 662.7 | 18.5 | proved | passed |
+| `bfec_regs` | `33be0ed` | 251.4 | 13.6 | proved | passed |
+| `bfec_bch_dec` | `7ecf8c4` | 507.0 | 26.0 | proved | passed |
+| `bfec_outer_dec` | `820c192` | 197.2 | 10.9 | proved | passed |
+| `bfec_rx_out` | `a6ec16c` | 167.5 | 13.9 | proved | passed |
+| `bfec_tx` | `7ecf8c4` | 79.2 | 17.0 | proved | passed |
+| `bfec_handoff` | `96ebc98` | 61.4 | 13.0 | proved | passed |
+| `bfec_framer` | `09ff7d1` | 18.8 | 5.3 | no verdict, stopped after 9 min to keep memory free | passed |
+| window scheduler `bfec_sc_win_sched` | `72238a2` | 7.6 | 29.8 | proved | passed |
+| window records `bfec_sc_win_rec` | `33be0ed` | 73.2 | 18.2 | proved | passed |
+| window commit stages `bfec_sc_win_commit` | `1c85530` | 58.4 | 10.6 | proved | passed |
+| window tracker `bfec_sc_win_track` | `72238a2` | 19.8 | 81.7 | proved | passed |
+| window delta queues `bfec_sc_win_dq` | `09ff7d1` | -50.1 | 37.1 | proved | passed |
+| window drain `bfec_sc_win_drain` | `491202c` | -22.3 | 16.9 | proved | passed |
 | window syndrome store, block memory, window top | not laid out | | | | |
-| decoder check-node unit `bfec_ldpc_cnu` | `da91404` | 306.5 | 13.8 | proved | passed |
-| decoder layer stage `bfec_ldpc_layer` | `346debc` | 428.6 | 24.6 | proved | passed |
+| decoder check-node unit `bfec_ldpc_cnu` | `820c192` | 291.5 | 11.9 | proved | passed |
+| decoder layer stage `bfec_ldpc_layer` | `820c192` | 329.4 | 22.2 | proved | passed |
 | decoder codeword `bfec_ldpc_codeword` | not laid out | | | | |
 
 Every layout in the table routed every net with no router DRC violation. The figures, run times, the window's crossings and the gate-level results are in `doc/implementation.rst`. `make synth` synthesizes every unit alone and times `bfec_top` linked over their netlists. Its last run, at `3deb312`, is described under Known issues and in `doc/implementation.rst`. The synthesized netlist of every unit and the linked netlist of the whole design at `3deb312` leave reset with every control output known when started from unknown state (`make gls-reset-<unit>`, `make gls-reset-bfec_top`), and the linked netlist runs the top-level noise-free case from unknown state (`make gls-top-noise-free`). The framer's lock hysteresis and the delta queues' freedom from lost updates are proved without a depth bound by `make formal`, and the commit stages with the queues to a depth of 8 cycles. `make mutants` applies 30 one-line RTL faults to copies of the design, each against its own test.
