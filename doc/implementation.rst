@@ -955,33 +955,33 @@ In the table the driver's time is the output arrival of its worst bit. The recei
    * - LLR word and valid from the input register
      - ``bfec_top`` registers, 733 (budget)
      - 100
-     - framer, not laid out
-     - n/a
-     - figure missing
+     - framer, 609 (``i_llr``)
+     - 1,442
+     - fits, 591 ps to spare
    * - receive resets from the top's registers into the framer
      - ``bfec_top`` registers, 733 (budget)
      - 100
-     - framer, not laid out
-     - n/a
-     - figure missing
+     - framer, 808 (``i_rst_n``)
+     - 1,641
+     - fits, 392 ps to spare
    * - LLR words to the inner decoder
-     - framer, not laid out
+     - framer, 714 (``o_llr``)
      - 100
      - inner decoder, not laid out whole
      - n/a
      - figure missing
    * - LLR words to the handoff
-     - framer, not laid out
+     - framer, 714 (``o_llr``)
      - 100
      - handoff, 937 (``i_llr_valid``)
-     - n/a
-     - figure missing
+     - 1,751
+     - fits, 282 ps to spare
    * - framer state and events to the registers
-     - framer, not laid out
+     - framer, 636 (``o_locked``)
      - 100
      - register file, 105 (``i_fr_ev_slip``)
-     - n/a
-     - figure missing
+     - 841
+     - fits, 1,192 ps to spare
    * - configuration and next RX_EN to the top's registers
      - register file, 1,250 (``o_rx_en_nxt``)
      - 100
@@ -991,9 +991,9 @@ In the table the driver's time is the output arrival of its worst bit. The recei
    * - configuration to the framer
      - register file, 474 (``o_rx_cfg``)
      - 100
-     - framer, not laid out
-     - n/a
-     - figure missing
+     - framer, 570 (``i_cfg``)
+     - 1,144
+     - fits, 889 ps to spare
    * - codewords to the handoff
      - inner decoder, not laid out whole
      - 100
@@ -1045,9 +1045,9 @@ In the table the driver's time is the output arrival of its worst bit. The recei
    * - decoder results to the records
      - component decoder, 226 (``o_loc``)
      - 100
-     - window records, not laid out
-     - n/a
-     - figure missing
+     - window records, 418 (``i_dec_loc``)
+     - 744
+     - fits, 1,289 ps to spare
    * - drained rows to the outer decoder
      - window drain, 428 (``o_drain``)
      - 100
@@ -1151,14 +1151,14 @@ The table is read as the one between units, with no wire allowance, because the 
      - fits, 282 ps to spare
    * - pass state and last stripe (``o_busy``, ``o_tau``, ``o_q_last``)
      - window scheduler, 349 (``o_tau``)
-     - window records, not laid out
-     - n/a
-     - figure missing
+     - window records, 1,545 (``i_tau``)
+     - 1,894
+     - fits, 138 ps to spare
    * - stripe events (``o_stripe*``)
      - window scheduler, 827 (``o_stripe_valid``)
-     - window records, not laid out
-     - n/a
-     - figure missing
+     - window records, 101 (``i_stripe``)
+     - 928
+     - fits, 1,105 ps to spare
    * - stale returns (``o_ret_*``, ``i_ret_*``)
      - window commit stages, 1,550 (``o_ret_stale``)
      - window scheduler, 292 (``i_ret_code``)
@@ -1181,26 +1181,26 @@ The table is read as the one between units, with no wire allowance, because the 
      - figure missing
    * - reliability planes (``o_rel_row``, ``o_rel_col``)
      - block memory, not laid out
-     - window records, not laid out
+     - window records, 863 (``i_rel_row``)
      - n/a
      - figure missing
    * - feed (``o_feed``, ``i_feed``)
-     - window records, not laid out
+     - window records, 672 (``o_feed``)
      - window commit stages, 1,063 (``i_feed``)
-     - n/a
-     - figure missing
+     - 1,735
+     - fits, 298 ps to spare
    * - commit bits (``o_commit``, ``i_commit``)
      - window commit stages, 1,551 (``o_commit``)
-     - window records, not laid out
-     - n/a
-     - figure missing
+     - window records, 177 (``i_commit``)
+     - 1,728
+     - fits, 305 ps to spare
    * - reliability reads (``o_rel_rd``, ``o_rel_lanes``)
-     - window records, not laid out
+     - window records, 518 (``o_rel_lanes``)
      - block memory, not laid out
      - n/a
      - figure missing
    * - data-plane accesses (``o_rmw_*``)
-     - window records, not laid out
+     - window records, 652 (``o_rmw_codes``)
      - block memory, not laid out
      - n/a
      - figure missing
@@ -1248,7 +1248,7 @@ The table is read as the one between units, with no wire allowance, because the 
 
 The query loop misses. The commit stages' query registers launch the queries at 1,071 ps at WC, the tracker's select takes 743 ps, and the stale bits must be in the commit stages' stale registers by 1,791 ps, so the loop needs 1,814 ps against 1,791 ps and misses by 23 ps on the routed figures. The two rows of the loop each hide part of this, because each is read against the tracker's budget rather than the other row's figure. A second attempt laid the tracker out with the loop's real ends (queries in at 1,071 ps, stale bits out by 1,791 ps, 720 ps for the select) and missed its own setup by 31.4 ps, because its select then took about 751 ps. The tracker in the tables is therefore the layout of ``72238a2``, with 743 ps, and the loop misses by 23 ps at best.
 
-The pushes fit on the routed figures (1,160 ps out of the commit stages, accepted until 1,236 ps by the delta queues), although the queues miss their own budget of 1,285 ps (see above). The query hits fit with 40 ps to spare, against the tracker's layout rather than its budget. The rows without a figure on one side start or end in the syndrome store or the block memory, which are not laid out. The records' side of the feed, the commit bits, the stripe events and the memory accesses is missing because the records' port times did not finish beside the other jobs.
+The pushes fit on the routed figures (1,160 ps out of the commit stages, accepted until 1,236 ps by the delta queues), although the queues miss their own budget of 1,285 ps (see above). The query hits fit with 40 ps to spare, against the tracker's layout rather than its budget. The rows without a figure on one side start or end in the syndrome store or the block memory, which are not laid out.
 
 Equivalence
 -----------
