@@ -985,7 +985,7 @@ In the table the driver's time is the output arrival of its worst bit. The recei
    * - configuration and next RX_EN to the top's registers
      - register file, 1,250 (``o_rx_en_nxt``)
      - 100
-     - ``bfec_top``, registers, not laid out
+     - ``bfec_top`` registers, not laid out
      - n/a
      - figure missing
    * - configuration to the framer
