@@ -920,7 +920,7 @@ The worst setup path of most blocks starts at an input and ends in a register a 
 
 Two window parts miss setup at WC after two attempts each:
 
-- ``bfec_sc_win_drain`` delivers its read addresses (``o_mem_slot``, ``o_mem_row``) at 372 ps, and the store and the block memory take them at 350 ps, so it misses by 22.3 ps. Its clock reaches the read registers 238 ps after the edge at WC, and the register and the port buffer add 115 ps. In the first attempt, with the reads due at 300 ps, the clock arrived at 202 ps and the addresses left at 337 ps (-36.8 ps). The best figure is therefore an arrival of 337 ps, 37 ps later than the 300 ps that the other parts take for a neighbour's register.
+- ``bfec_sc_win_drain`` delivers its read addresses (``o_mem_slot``, ``o_mem_row``) at 372 ps, and the store and the block memory take them at 350 ps, so it misses by 22.3 ps. Its clock reaches the read registers 238 ps after the edge at WC, and the register, an inverter and the port buffer add 135 ps. In the first attempt, with the reads due at 300 ps, the clock arrived at 202 ps and the addresses left at 337 ps (-36.8 ps). The best figure is therefore an arrival of 337 ps, 37 ps later than the 300 ps that the other parts take for a neighbour's register.
 - ``bfec_sc_win_dq`` takes the pushes into its count look-ahead (``ahead_r``) only until 1,236 ps, against the 1,285 ps of its budget, and misses by 50.1 ps. The look-ahead compares each push with every queued target in the cycle the push arrives. In the first attempt the heads (``o_wr``) also missed, at 456 ps against 350 ps (-106.2 ps), and now leave by 500 ps.
 
 ``make pnr-<module>`` stops at the failed slack check, so the routed netlists of both second attempts were proved equal to their RTL and passed the reset check by ``make eq-<module>`` and ``make gls-reset-routed-<module>`` afterwards.
@@ -1110,7 +1110,7 @@ In the table the driver's time is the output arrival of its worst bit. The recei
      - fits, 1,332 ps to spare
 
 
-Every crossing between units with routed figures on both sides fits, and the closest is the handoff's reset copy from the register of ``bfec_top`` (108 ps to spare against the budget of that register). The register file's configuration leaves at 474 ps, later than its other outputs, because it now holds until 180 ps for the handoff and hold repair buffered it. The crossings without a figure on one side start or end in the inner decoder, the syndrome store or the block memory, which are not laid out, or in a register of ``bfec_top``. The AXI4-Stream, line and APB ports face the outside and keep 833 ps on that side, which the layouts meet (see the worst paths above).
+Every crossing between units with routed figures on both sides fits, and the closest is the handoff's reset copy from the register of ``bfec_top`` (108 ps to spare against the budget of that register). The register file's configuration leaves at 474 ps, against 283 ps in its layout before it had to hold until 180 ps for the handoff, because hold repair buffered it. The crossings without a figure on one side start or end in the inner decoder, the syndrome store or the block memory, which are not laid out, or in a register of ``bfec_top``. The AXI4-Stream, line and APB ports face the outside and keep 833 ps on that side, which the layouts meet (see the worst paths above).
 
 The minimum delays are met on the side that the layouts check: the handoff holds at BC with its inputs at 180 ps, and the register file and the framer hold their outputs to 180 ps at BC in their own layouts. The inner decoder's side is not laid out.
 
