@@ -21,6 +21,16 @@ module_layout_bfec_sc_win_rec := PLACE_PINS_ARGS='-min_distance 1 -min_distance_
 module_layout_bfec_handoff := PLACE_PINS_ARGS='-min_distance 1 -min_distance_in_tracks' \
   CORE_UTILIZATION=35
 
+# The output stage routed with congestion at 45% utilization between its eight memory macros,
+# where 4,233 nets crossed a channel of 3,663 tracks. A core at 40% and a wider halo give the
+# channels more room.
+module_layout_bfec_rx_out := CORE_UTILIZATION=40 MACRO_PLACE_HALO='4 4'
+
+# The framer's LLR delay line has register-to-register paths of almost no delay on a clock
+# tree of 245 to 290 ps at BC, and one missed hold by 0.3 ps after routing with the common
+# margin of 10 ps. Repair aims at 20 ps here.
+module_layout_bfec_framer := HOLD_SLACK_MARGIN=20
+
 # Drain inputs arrive behind the window's clock tree, not at the ideal edge (the file says why).
 module_sdc_bfec_sc_win_drain := syn/bfec_sc_win_drain.sdc
 
@@ -48,3 +58,18 @@ module_sdc_bfec_sc_win_rec := syn/bfec_sc_win_rec.sdc
 module_sdc_bfec_sc_win_sched := syn/bfec_sc_win_sched.sdc
 module_sdc_bfec_sc_win_syn := syn/bfec_sc_win_syn.sdc
 module_sdc_bfec_sc_win_track := syn/bfec_sc_win_track.sdc
+
+# PORTS OF BFEC_TOP
+# Read after the common constraints. Unit ports wired straight to a port of bfec_top keep the
+# budget of the neighbour outside the block, and so does bfec_top itself.
+module_sdc_bfec_regs := syn/bfec_regs.sdc
+module_sdc_bfec_rx_out := syn/bfec_rx_out.sdc
+module_sdc_bfec_tx := syn/bfec_tx.sdc
+module_sdc_bfec_top := syn/bfec_top.sdc
+
+# MINIMUM DELAYS BETWEEN UNITS
+# The handoff takes its data inputs at 180 ps at the earliest, and its drivers hold their
+# outputs until then.
+module_sdc_bfec_handoff := syn/bfec_handoff.sdc
+module_sdc_bfec_ldpc_dec := syn/bfec_ldpc_dec.sdc
+module_sdc_bfec_framer := syn/bfec_framer.sdc
