@@ -85,7 +85,7 @@ Every unit but the inner decoder and the window is synthesized and laid out whol
 | decoder layer stage `bfec_ldpc_layer` | `820c192` | 329.4 | 22.2 | proved | passed |
 | decoder codeword `bfec_ldpc_codeword` | not laid out | | | | |
 
-Every layout in the table routed every net with no router DRC violation. The figures, run times, the window's crossings and the gate-level results are in `doc/implementation.rst`. `make synth` synthesizes every unit alone and times `bfec_top` linked over their netlists. Its last run, at `3deb312`, is described under Known issues and in `doc/implementation.rst`. The synthesized netlist of every unit and the linked netlist of the whole design at `3deb312` leave reset with every control output known when started from unknown state (`make gls-reset-<unit>`, `make gls-reset-bfec_top`), and the linked netlist runs the top-level noise-free case from unknown state (`make gls-top-noise-free`). The framer's lock hysteresis and the delta queues' freedom from lost updates are proved without a depth bound by `make formal`, and the commit stages with the queues to a depth of 8 cycles. `make mutants` applies 30 one-line RTL faults to copies of the design, each against its own test.
+Every layout in the table routed every net with no router DRC violation. Each unit port that meets another unit is budgeted in `syn/bfec.sdc` so that the two sides of the crossing add up to the period less the setup uncertainty: the driver delivers by 733 ps, the wire has 100 ps and the receiver 1,200 ps, and ports of `bfec_top` leave 40% of the period to the neighbour outside. The figures, run times, the window's crossings and the gate-level results are in `doc/implementation.rst`. `make synth` synthesizes every unit alone and times `bfec_top` linked over their netlists. Its last run, at `3deb312`, is described under Known issues and in `doc/implementation.rst`. The synthesized netlist of every unit and the linked netlist of the whole design at `3deb312` leave reset with every control output known when started from unknown state (`make gls-reset-<unit>`, `make gls-reset-bfec_top`), and the linked netlist runs the top-level noise-free case from unknown state (`make gls-top-noise-free`). The framer's lock hysteresis and the delta queues' freedom from lost updates are proved without a depth bound by `make formal`, and the commit stages with the queues to a depth of 8 cycles. `make mutants` applies 30 one-line RTL faults to copies of the design, each against its own test.
 
 ## Known issues
 
@@ -99,10 +99,11 @@ Each line gives the state and the reason, and the document named holds the detai
 - The pre-FEC BER window adds staircase flips and outer corrections when they happen, up to about six frames after their frame, because only the inner corrections are counted by frame at the handoff (`doc/regs.rst`).
 - A decode of the oldest set that the window refuses for lack of queue room is never decoded again, because that pass is the last to hold the set. The model saw 7 refusals in 7,000 frames at pre-FEC BER 1e-2, none of the oldest set and with output equal to that without the rule (`make perf-refusals MODEL_JOBS=2`, `doc/arch/window.rst`).
 - The commit-stage proof is bounded at 8 cycles in `make formal`, because the run to 11 cycles, which reaches every case the window notes name, takes 37 min 35 s (passed outside CI). That no queue needs more than its four entries is checked by assertion in every window case, not proved (`doc/arch/window.rst`).
-- `bfec_ldpc_dec` and `bfec_sc_window` are not laid out whole, and of their parts the codeword, the syndrome store and the block memory are not laid out, because each needs more memory than a layout run beside other jobs had on a 24 GB machine. The store and the memory were stopped in global placement at 5.1 and 5.4 GB (`doc/implementation.rst`).
-- The pushes into the delta queues' count look-ahead miss by 186 ps with an ideal clock, and the queues miss by 43 ps by the layout estimate of synthesis (`make synth-bfec_sc_win_dq`), because the look-ahead compares each push with every queued target in the cycle the push arrives. The queues have not been laid out with the look-ahead.
-- Most crossings between window parts have a routed figure on one side only, because the store, the memory and the decoders are not laid out and the queues and drain not at their new budgets. Every crossing with routed figures on both sides fits (`doc/implementation.rst`, Crossings inside the window).
-- The routed framer has not been proved equal to its RTL, because the equivalence check ended without a verdict at its 60-minute budget, at 14.7 GB (`make eq-bfec_framer`).
-- In the linked timing of `make synth` every path between two units and between two window parts keeps positive slack, but the window top's slot table register misses by up to 1,456.6 ps into the commit stages, records, tracker, scheduler and drain, because its unbuffered net drives about 190 loads, while the routed commit stages accept it until 343 ps. `i_rx_tready` into the output stage (-83.0 ps) and `i_rst_n` into the register file (-16.4 ps) miss only there, both positive in their routed units (`doc/implementation.rst`, Full design).
-- The layout of `bfec_rx_out` describes `202d781`. Only package constants that it does not read have changed among its sources since, and its synthesis at this RTL gives the same cells and estimate, but it has not been laid out again.
+- `bfec_ldpc_dec` and `bfec_sc_window` are not laid out whole, and of their parts the codeword, the syndrome store, the block memory and the window top are not laid out, because each needs more memory than a layout run beside other jobs had on a 24 GB machine. The store and the memory were stopped in global placement at 5.1 and 5.4 GB. Their crossings, the inner decoder's minimum output delay and the reset copy from the register of `bfec_top` into the handoff rest on the port budgets alone (`doc/implementation.rst`).
+- The delta queues miss setup at WC by 50.1 ps after two layouts at the current budgets (the first missed by 106.2 ps on the queue heads), because the count look-ahead compares each push with every queued target in the cycle the push arrives, so the pushes are taken only until 1,236 ps against the 1,285 ps of their budget. The routed commit stages deliver them early enough that the crossing itself fits. The mend is in the RTL and is not done (`make pnr-bfec_sc_win_dq`, `doc/implementation.rst`).
+- The window drain misses setup at WC by 22.3 ps after two layouts (36.8 ps with its reads due at 300 ps, then 22.3 ps at 350 ps), because the clock reaches its read registers 200 to 240 ps after the edge, so the read addresses leave at 372 ps at best (`make pnr-bfec_sc_win_drain`).
+- The query loop between the commit stages and the tracker misses by 23 ps on the routed figures (queries out at 1,071 ps, 743 ps in the tracker's select, stale bits due by 1,791 ps). A second tracker layout held to those ends missed its own setup by 31.4 ps, so the tracker keeps its earlier budgets (`doc/implementation.rst`, Crossings inside the window).
+- Every crossing between units and between window parts with routed figures on both sides fits but the query loop above, the closest between units being the handoff's reset copy with 108 ps to spare. Crossings with the store, the block memory, the window top and the inner decoder's codeword have a routed figure on one side only (`doc/implementation.rst`).
+- The routed framer has not been proved equal to its RTL. The check at its earlier layout ended without a verdict at its 60-minute budget at 14.7 GB, and the check of the current layout was stopped after 9 min 30 s at 10.8 GB to keep memory free beside other jobs (`make eq-bfec_framer`).
+- `make synth` last ran at `3deb312`, before the current port budgets. In its linked timing every path between two units and between two window parts kept positive slack, but the window top's slot table register missed by up to 1,456.6 ps into the commit stages, records, tracker, scheduler and drain, because its unbuffered net drives about 190 loads. `i_rx_tready` into the output stage (-83.0 ps) and `i_rst_n` into the register file (-16.4 ps) missed only there, both positive in their routed units (`doc/implementation.rst`, Full design).
 - CI takes longer than the half hour aimed at. The whole `.ci/run` at `6647035` passed in a fresh clone with an empty HOME in 3,762 s on 8 cores (coverage 3,242 s, tests 520 s), while layouts ran beside it: 139 passed with the one listed known failure, mutants 29 of 30 killed (M30 waived), every proof passed, coverage 3,008/3,008 lines, 1,067/1,068 branches and 88 of 105 cover bins (`doc/coverage.rst`).
