@@ -376,7 +376,7 @@ The look-ahead that hands the commit stages the queue count a cycle early was re
 End of stream at a relock
 -------------------------
 
-The change that drops an end of stream still in the handoff's delay line when a new block start is presented was reviewed from the requirements and the changed handoff plan alone, before its RTL was written. The reviewer worked relocks at every distance from 1 to 20 words, gaps around the switch, resets, quick successive switches and a loss while absent passes run. The findings of E3 and E5 were met in the note and the RTL. E8, E9 and E11 needed no change, for the reasons given.
+The change that drops an end of stream still in the handoff's delay line when a new block start is presented was reviewed from the requirements and the changed handoff plan alone, before its RTL was written. The review worked relocks at every distance from 1 to 20 words, gaps around the switch, resets, quick successive switches and a loss while absent passes run. The findings of E3 and E5 were met in the note and the RTL. E8, E9 and E11 needed no change, for the reasons given.
 
 .. list-table::
    :header-rows: 1
