@@ -1940,20 +1940,26 @@ package bfec_tb_pkg;
       return -1;
     endfunction
 
-    // Debug: +trace_frames names the frame sent that each output frame equals, or the nearest.
-    function void trace_frame(input beats_t beats, bit user, longint cycle);
-      int unsigned best;
-      int unsigned best_distance;
+    // Frame sent from low to high that is closest to an output frame, low if none is
+    function void nearest_frame(input beats_t beats, int unsigned low, int unsigned high,
+                                output int unsigned best, output int unsigned best_distance);
       int unsigned distance;
-      best = 0;
+      best = low;
       best_distance = PAYLOAD_BITS + 1;
-      foreach (source.frames[k]) begin
+      for (int unsigned k = low; k < high && k < source.frames.size(); k++) begin
         distance = source.frames[k].distance(beats);
         if (distance < best_distance) begin
           best = k;
           best_distance = distance;
         end
       end
+    endfunction
+
+    // Debug: +trace_frames names the frame sent that each output frame equals, or the nearest.
+    function void trace_frame(input beats_t beats, bit user, longint cycle);
+      int unsigned best;
+      int unsigned best_distance;
+      nearest_frame(beats, 0, source.frames.size(), best, best_distance);
       $display("[%0d] output frame %0d, tuser %0b: %s frame %0d (counter %0d)%s", cycle,
                out_frames, user, best_distance == 0 ? "equal to" : "nearest", best,
                source.frames[best].mfc, best_distance == 0 ? "" : $sformatf(
@@ -1964,7 +1970,6 @@ package bfec_tb_pkg;
       int found;
       int unsigned best;
       int unsigned best_distance;
-      int unsigned distance;
       tb_frame frame;
       if ($test$plusargs("trace_frames")) trace_frame(beats, user, cycle);
       out_frames++;
@@ -1974,19 +1979,7 @@ package bfec_tb_pkg;
       // A frame equal to no pending payload is placed at the pending frame it is closest to,
       // or else at the next frame the framer is locked on.
       if (found < 0) begin
-        best = next_index;
-        best_distance = PAYLOAD_BITS;
-        for (
-            int unsigned k = next_index;
-            k < next_index + SEARCH_AHEAD && k < source.frames.size();
-            k++
-        ) begin
-          distance = source.frames[k].distance(beats);
-          if (distance < best_distance) begin
-            best = k;
-            best_distance = distance;
-          end
-        end
+        nearest_frame(beats, next_index, next_index + SEARCH_AHEAD, best, best_distance);
         if (best_distance >= PAYLOAD_BITS / 8) begin
           best = next_index;
           while (best < source.frames.size() && !source.frames[best].expected) best++;
