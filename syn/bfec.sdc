@@ -2,7 +2,8 @@ set clock_period 2083 ;# ps, the time unit of the ASAP7 libraries
 create_clock -name core_clk -period $clock_period [get_ports i_clk]
 # Jitter and margin count against setup only. Hold keeps 10 ps for skew that the
 # extraction misses, because launch and capture share one edge.
-set_clock_uncertainty -setup 50 [get_clocks core_clk]
+set setup_uncertainty 50
+set_clock_uncertainty -setup $setup_uncertainty [get_clocks core_clk]
 set_clock_uncertainty -hold 10 [get_clocks core_clk]
 
 # PORT BUDGETS
@@ -24,7 +25,7 @@ set data_inputs [all_inputs -no_clocks]
 set data_outputs [all_outputs]
 
 set_input_delay -max [expr {$driver_time + $wire_time}] -clock core_clk $data_inputs
-set_output_delay -max [expr {$clock_period - 50 - $driver_time}] -clock core_clk $data_outputs
+set_output_delay -max [expr {$clock_period - $setup_uncertainty - $driver_time}] -clock core_clk $data_outputs
 
 # The receiver takes its inputs as changing no earlier than 20 ps after the edge. The hold
 # check at an output adds the 10 ps of uncertainty, so -10 ps holds every output to 20 ps.
